@@ -1,0 +1,137 @@
+Architecture
+============
+
+One controller sits beside each DEFLATE engine and owns the test and repair
+of its 24 SRAM macros. Every macro port passes through a collar, so the
+engine reaches its memories through the block. The block runs on the engine
+clock (480 MHz) and has a second clock, TCK, for its TAP. The APB slave is
+synchronous to the engine clock.
+
+.. code-block:: text
+
+               APB4              TAP (TCK)         fuse box
+                 |                   |                 |
+           +-----v-----+     +-------v--------+   +----v-------+
+           | cmb_regs  |<--->| cmb_access     |   | cmb_repair |
+           |           |     |  cmb_tap       |   | fuse load, |
+           |           |     |  cmb_ijtag     |   | repair     |
+           |           |     |  cmb_bridge    |   | registers  |
+           +-----+-----+     +----------------+   +----+-------+
+                 |                                     | remap
+           +-----v-----+     +-------------+           |
+           | cmb_sched |---->| cmb_march   |           |
+           | POST waves|     | sequencer,  |           |
+           +-----------+     | tree, order |           |
+                             +--+-------^--+           |
+                          ops   |       | records      |
+           engine  +------------v-------+--------------v--------+  macros
+          ========>| 16 x cmb_collar_2p  8 x cmb_collar_1p      |=========>
+          <========| spare rows, column shift, compare, record |<=========
+                   +-------------------------------------------+
+
+.. table::
+
+   ====================== ============================================== ==========================================
+   unit                   modules                                        job
+   ====================== ============================================== ==========================================
+   collars                ``cmb_collar_2p``, ``cmb_collar_1p``,          functional pass-through, test mux, spare
+                          ``cmb_spare_rows``, ``cmb_steer``,             rows, column shift, expected data,
+                          ``cmb_check``                                  compare, fail records, capture
+   March engine           ``cmb_march`` and its submodules               program store, March C- table, op
+                                                                         sequencing, distribution tree, fail
+                                                                         order, stop-on-fail, capture
+   repair manager         ``cmb_repair``                                 fuse load and repair register file
+   scheduler              ``cmb_sched``                                  POST waves under the budget, release
+                                                                         wait, software runs
+   access and registers   ``cmb_access``, ``cmb_tap``, ``cmb_ijtag``,    IEEE 1149.1 TAP, SIB network, TCK to
+                          ``cmb_bridge``, ``cmb_regs``, ``cmb_sync``     clock handshake, APB register file
+   common                 ``cmb_pkg``, ``cmb_top``                       configuration, types, top level
+   ====================== ============================================== ==========================================
+
+The transparent tester, the redundancy analyzer, the repair merge and
+retest, the quiesce handshake, slicing, ECC-triggered tests and the fault
+response are not yet built. Their ports exist on ``cmb_top`` and are driven
+inactive.
+
+Configuration
+-------------
+
+Every size comes from one ``cmb_cfg_t`` value in ``cmb_pkg``: macro counts
+and geometries per class, ``max_active``, the fail store size, the program
+store depth and the IDCODE. ``CMB_CFG_DEFAULT`` is the product.
+``CMB_CFG_SMALL`` (two history, one hash-head and one Huffman macro of a few
+dozen rows) elaborates as ``cmb_top_small`` for short simulations and layout
+trials. ``CMB_CFG_PROOF`` gives the 8-word, 4-bit collar of the proofs. The
+collars take their request structs as type parameters, defined in
+``cmb_top`` from the configuration.
+
+Collars
+-------
+
+The functional path through a collar is combinational. The engine's address
+reaches the macro through the test mux alone. Write data passes the column
+shift into the physical word. Read data passes the reverse shift and the
+spare-row substitution, each a 2:1 mux whose select was registered when the
+read was issued. The remap compare runs beside the address path and only
+feeds registers, so it never lengthens the path to the macro.
+
+The two spare rows of a macro are flops in ``cmb_spare_rows``. A write to a
+remapped row writes the spare row in the same cycle (and the macro row,
+which is then unused). The spare word for a read is registered at issue, so
+a read and a write of one remapped row in one cycle return the old data, as
+the macro does.
+
+The test path is registered at every stage. An op from the distribution
+tree enters the collar's op register and goes to the macro (or to a spare
+row). The read data is registered in the next cycle, together with the
+expected word, which the collar builds from the op's background, polarity
+and row parity. The compare stage gives the masked mismatch vector and the
+record stage the lowest failing column and a multi-bit flag. A record
+leaves the collar exactly ``REC_LAT`` (5) cycles after its op arrived. The
+collar keeps the expected and read words of its last few compares, so that
+the March engine can load one into the collar's capture register
+``CAP_LAT`` (4) cycles later.
+
+March engine
+------------
+
+The sequencer holds the current element and the next one, so it issues one
+op every cycle with no gap at a row or element boundary. Software runs take
+the 16-element program store, automatic runs the constant March C- table.
+Ops pass a registered distribution tree of two stages, so all macros of a
+run move in lockstep and the records of one op arrive in one cycle.
+
+The fail order is op first, then macro index. The records of one cycle are
+turned into a fail vector, a registered prefix count per macro and a
+popcount. The remaining skip count is updated from the popcount every cycle,
+and the macro whose prefix count equals the remaining skip is the one that
+stops the run or gives the first fail. Its capture is loaded ``CAP_LAT``
+cycles after its record. Ops issued before the stop is known still reach the
+macros, so the contents of the macros after a stop-on-fail run are
+unspecified.
+
+Repair manager and scheduler
+----------------------------
+
+After reset release the repair manager reads the 24 fuse words, one request
+at a time, checks each entry and writes the accepted ones into the repair
+register file that drives the collars' remap. The scheduler then runs POST
+in waves of ``BUDGET`` macros, deepest class first, or waits for the release
+bit when POST is disabled. The wave order is a constant table built from the
+configuration, walked by a registered pointer.
+
+Access and registers
+--------------------
+
+The TAP decodes a 4-bit instruction register and, under the IJTAG
+instruction, shifts the SIB chain. The access segment launches register
+reads and writes through the bridge, a four-phase handshake built on
+``cmb_sync``. A continuous second handshake carries the status word from the
+engine domain as one snapshot, and a third carries the diagnostic capture
+on request. The engine half of the bridge acts on the rising edge of a
+request only and, after its own reset, waits to see the request low before
+it takes a new one. Target-ready crosses through two TCK flops that only
+``trst_ni`` resets.
+
+The register file serves the APB slave and the bridge. An APB access takes
+one wait state. When both meet in one cycle the APB access goes first.

@@ -1,0 +1,189 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who took no part in it
+and had only the requirements and the plan. Each row is a failing case that
+they showed, its severity, the change made and the test or run that covers it.
+Rows R-15 to R-20 come from a second review of the plan. A row whose test is
+marked *planned* covers a unit that is not yet built, and its rule is already
+in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-01
+     - A transparent fail on a live stream leaves a repair pending. Later
+       sweeps and ECC events find the same row again, and the allocator treats
+       the pending spare as bad or books a second entry, until the spares run
+       out and the stream is fenced for one repairable bit.
+     - high
+     - Lines of a pending repair count as covering in the analyzer lane.
+       ECC-triggered tests of a macro with a pending repair are held.
+     - planned: top-level test of a stuck bit on a live stream found by the
+       tester, with ECC events and several sweeps before release
+   * - R-02
+     - Three stuck cells in distinct rows and columns each fail the three
+       reads of March C- at 0, giving nine records. No must-repair rule fires
+       and the eight-entry store overflows, so a repairable macro is fenced.
+     - high
+     - A record equal to a stored entry is merged into it.
+     - planned: analyzer unit test with repeated records, POST with three
+       scattered cells
+   * - R-03
+     - The tester has written the complement when a March window or a remap
+       takes the macro. Back in transparent mode the read-back sees March data
+       and logs a false multi-bit fail.
+     - high
+     - Leaving transparent mode or a remap change ends the word at a word
+       boundary (see R-15). The tester moves only at a word boundary.
+     - planned: March window and remap while a word is between complement
+       and check
+   * - R-04
+     - Software rewrites the program store element by element while a slice
+       runs it, or leaves a program with no reads, and the slice, spare test
+       or retest runs a broken program. A slice also overwrites the capture
+       between skip-count reruns.
+     - high
+     - Automatic runs take March C- from a constant table. The store serves
+       software runs only and is refused while one runs. Automatic runs never
+       write the capture.
+     - ``march_builtin`` and ``capture_kept`` tests; the lock part is planned
+       with the slicing timer
+   * - R-05
+     - Software starts a March on a macro of a live stream. No run is active,
+       so the start is accepted and the engine's reads of that stream return
+       zero in mid-job.
+     - medium
+     - Software runs after ``mem_ready_o`` go through the quiesce handshake,
+       and macros of live streams are dropped and reported.
+     - planned with the quiesce handshake (known issue)
+   * - R-06
+     - Done and fail cross to TCK through separate synchronizers. A
+       Capture-DR between their arrivals reads done with no fail.
+     - high
+     - The status word crosses as one snapshot through a request and
+       acknowledge. The diagnostic capture crosses the same way.
+     - ``tap_status_phases`` test, bridge proof
+   * - R-07
+     - A start in the first cycles after reset, during the fuse load, is
+       accepted. The fuse load then remaps a macro in mid-run and POST is
+       blocked.
+     - medium
+     - Start commands and program writes are refused from reset release until
+       the fuse load and POST are done.
+     - ``reset_first_cycle`` test (APB and TAP)
+   * - R-08
+     - TRST falls just after Update-DR raised the bridge request. The request
+       fields reset while the engine half still synchronizes the request, so
+       it writes a reset-valued address and data.
+     - medium
+     - TRST clears only the request and busy bits. The request fields change
+       only at a launch.
+     - ``trst_after_update`` test, TRST at each TCK phase
+   * - R-09
+     - The functional address path carried the remap compare and a spare
+       address mux, about seven gate levels against the collar's share of the
+       cycle.
+     - high
+     - Spare rows are flops in the collar behind ``cmb_spare_rows``. The macro
+       gets the raw address through the test mux alone, and spare data is
+       swapped in on read return by a registered select.
+     - ``make synth``, functional path against its share
+   * - R-10
+     - With both spare rows in use, one bad cell in a spare row made the
+       macro unrepairable, although steering that column repairs it. One bad
+       cell in the spare column discarded the whole column.
+     - medium
+     - Spare defects are recorded per cell, and a partly bad spare is used
+       where the other spare type covers its bad cells.
+     - planned: analyzer agreement run with spare defects, corner test of a
+       fault in a spare row
+   * - R-11
+     - With the word sequencer in a central unit, a transparent word cost 14
+       to 17 cycles at 50% idle, over the pass requirement.
+     - medium
+     - The word engine and holding register sit in each history collar.
+       Dependent ops are offered the cycle after their data is captured.
+     - planned: transparent pass target test
+   * - R-12
+     - The analyzer lane's one-record-a-cycle update plus the binding mux was
+       1.4 to 1.8 ns without slack.
+     - medium
+     - The record is registered after the binding mux, and the update is
+       split into compare and update stages with forwarding.
+     - planned: analyzer unit test at one record a cycle, synthesis report
+   * - R-13
+     - An engine-domain reset loses in-field repairs and fences. With POST
+       disabled, a fenced macro goes back into service.
+     - medium
+     - With ``post_en_i`` low, ``mem_ready_o`` waits for a release bit after
+       the fuse load.
+     - ``release_wait`` test; restoring fences is planned with the fault
+       response
+   * - R-14
+     - The budget register and the software mask had no limit, so more macros
+       than analyzer lanes could run at once.
+     - medium
+     - The budget takes 1 to ``max_active`` and a mask at most ``max_active``
+       macros. Other values are refused.
+     - ``reg_limits`` test
+   * - R-15
+     - The tester has written the complement of a live word when software
+       ends transparent mode. Aborting as for a functional write leaves the
+       complement in the macro and the true data only in the invalidated
+       holding register.
+     - high
+     - Only a functional write to the word aborts it without a restore. Any
+       other stop keeps the collar in transparent mode with the holding
+       register valid until the restore is accepted.
+     - planned: transparent stop at every step of a word
+   * - R-16
+     - A quiesce request is withdrawn on time-out while the job scheduler's
+       ack is on its way. The ack is still low, so the next request is raised
+       and the late ack is taken as its grant.
+     - high
+     - A request is never withdrawn before its ack. After a time-out the
+       request and its fields are held until the ack rises, the grant is
+       released unused and the block waits for the ack to fall.
+     - planned: quiesce tests with a late ack and a time-out
+   * - R-17
+     - The allocator must run again after a spare test, but the lane that
+       held the macro's fails has been rebound to other macros and gives a
+       clean verdict.
+     - high
+     - Fail entries and must-repair lines of a failing macro are kept, tagged
+       by macro, until its repair passes the retest. Spare-test results go to
+       the defect registers.
+     - planned: POST with a multi-bit fail and a bad spare row found by the
+       spare test
+   * - R-18
+     - A bad cell of a spare column already in use is covered by that same
+       column in the allocation, so a repair that changes nothing is
+       reported and the stream is fenced later.
+     - medium
+     - A fail in the steered column is recorded as a defect of the spare
+       column at that row before allocation, so a spare row must cover it.
+     - planned: allocation test with a fuse column repair and a fail in it
+   * - R-19
+     - Target-ready, cleared asynchronously by ``rst_ni``, falls in the setup
+       window of the TCK edge of a launch. The request flop sets while the
+       busy flop does not, nothing aborts the request and the next access
+       never completes.
+     - high
+     - ``rst_ni`` clears only an engine-domain ready flop. Its value crosses
+       through two TCK flops that ``rst_ni`` does not reset, and only that
+       value gates launch, busy and abort.
+     - ``reset_engine_mid_access`` test, bridge proof
+   * - R-20
+     - The POST budget resets to 8 and POST starts within about 200 cycles of
+       reset release, too soon for software to lower it on eight controllers.
+     - medium
+     - The budget is loaded from the ``post_budget_i`` strap at reset
+       release, and the register can change it later.
+     - ``post_budget_strap`` test

@@ -1,0 +1,635 @@
+Interface specification
+=======================
+
+Colesberg-MBIST is placed between one DEFLATE engine and its 24 SRAM
+macros. Every macro port passes through a collar in the block, so the engine
+reaches its memories through the block and the macros hang off the block's
+macro-side ports. This document gives what is seen at the ports and in the
+registers. Sizes are those of the default configuration (``CMB_CFG_DEFAULT``
+in ``cmb_pkg``). The parts marked *not yet built* are specified here and
+listed in the README's known issues.
+
+Macros
+------
+
+.. table::
+
+   ========= ===== ============ ========= =============== ====================
+   kind      count macro index  logical   physical        port type
+   ========= ===== ============ ========= =============== ====================
+   history   16    0 to 15      2048 x 72 2048 x 73       one read, one write
+   hash head 4     16 to 19     1024 x 64 1024 x 65       one read/write
+   Huffman   4     20 to 23     512 x 36  512 x 37        one read/write
+   ========= ===== ============ ========= =============== ====================
+
+History macro ``i`` is bank ``i % 2`` of stream ``i / 2``. Physical bit ``W``
+of a macro of logical width ``W`` is its spare IO column. Each macro also has
+two spare rows, held in its collar.
+
+Clocks and resets
+-----------------
+
+``clk_i`` is the engine clock (480 MHz) and ``rst_ni`` its active-low
+asynchronous reset, released synchronously to ``clk_i``. ``tck_i`` (up to
+50 MHz, asynchronous to ``clk_i``) clocks the TAP, with ``trst_ni``. The APB
+slave, the collars and every test unit are in the ``clk_i`` domain and are
+reset by ``rst_ni``.
+
+.. table::
+
+   ============================ ==================================================
+   event                        effect
+   ============================ ==================================================
+   ``rst_ni`` asserted alone    All engine-domain state returns to reset: runs
+                                stop, remap entries clear, registers take their
+                                reset values. Spare row contents are kept but
+                                unused until a remap names them. The TAP side
+                                sees target-ready fall within three TCK cycles,
+                                aborts an access in flight (access error set,
+                                busy cleared) and launches none until
+                                target-ready is back.
+   ``rst_ni`` released          The budget is loaded from ``post_budget_i``, the
+                                fuses are read, then POST runs (``post_en_i``
+                                high) or the block waits for the release bit.
+                                APB transfers are served from the first cycle.
+   ``trst_ni`` asserted alone   The TAP goes to Test-Logic-Reset, the SIBs close,
+                                busy and the bridge request clear. Runs, repairs
+                                and the register file are untouched. An access
+                                that the engine half had already taken completes
+                                once. No access is created by the reset.
+   ============================ ==================================================
+
+While ``rst_ni`` is low, ``pready_o`` is low, the engine read data ports read
+zero and the macro ports are idle.
+
+Ports
+-----
+
+Clocks, resets and straps
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. table::
+
+   =================== === ===== =====================================================
+   port                dir width description
+   =================== === ===== =====================================================
+   ``clk_i``           in  1     engine clock
+   ``rst_ni``          in  1     engine-domain reset, active low
+   ``tck_i``           in  1     TAP clock
+   ``trst_ni``         in  1     TAP reset, active low
+   ``post_en_i``       in  1     static strap: run POST after the fuse load
+   ``post_budget_i``   in  4     static strap: POST budget; 0 or above ``max_active``
+                                 selects ``max_active``
+   =================== === ===== =====================================================
+
+TAP
+~~~
+
+.. table::
+
+   ============ === ===== =============================================
+   port         dir width description
+   ============ === ===== =============================================
+   ``tms_i``    in  1     test mode select, sampled on rising TCK
+   ``tdi_i``    in  1     test data in, sampled on rising TCK
+   ``tdo_o``    out 1     test data out, changes on falling TCK
+   ``tdo_oe_o`` out 1     high in Shift-IR and Shift-DR
+   ============ === ===== =============================================
+
+APB4 slave
+~~~~~~~~~~
+
+.. table::
+
+   ============== === ===== ===========================================
+   port           dir width description
+   ============== === ===== ===========================================
+   ``psel_i``     in  1
+   ``penable_i``  in  1
+   ``pwrite_i``   in  1
+   ``paddr_i``    in  12    byte address, bits 1:0 ignored
+   ``pwdata_i``   in  32
+   ``pstrb_i``    in  4     a write with a strobe other than 4'hF is refused
+   ``pprot_i``    in  3     ignored
+   ``prdata_o``   out 32    zero for writes and refused reads
+   ``pready_o``   out 1
+   ``pslverr_o``  out 1     valid with ``pready_o``
+   ============== === ===== ===========================================
+
+Fuse box
+~~~~~~~~
+
+.. table::
+
+   ================= === ===== ========================================
+   port              dir width description
+   ================= === ===== ========================================
+   ``fuse_req_o``    out 1     request, held until ``fuse_ack_i``
+   ``fuse_addr_o``   out 5     macro index, stable while requested
+   ``fuse_ack_i``    in  1     one-cycle acknowledge
+   ``fuse_data_i``   in  32    fuse word, valid with the acknowledge
+   ``fuse_err_i``    in  1     read error, valid with the acknowledge
+   ================= === ===== ========================================
+
+Job scheduler, ECC and error outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. table::
+
+   =================== === ===== ===================================================
+   port                dir width description
+   =================== === ===== ===================================================
+   ``qsc_req_o``       out 1     quiesce request (not yet built, held low)
+   ``qsc_streams_o``   out 8     streams of the request (not yet built, zero)
+   ``qsc_tables_o``    out 1     hash and Huffman tables requested (not yet built)
+   ``qsc_ack_i``       in  1     quiesce acknowledge
+   ``stream_live_i``   in  8     history of the stream is live for a continued job
+   ``ecc_ce_i``        in  24    one-cycle correctable ECC event per macro
+   ``ecc_ue_i``        in  24    one-cycle uncorrectable ECC event per macro
+   ``mem_ready_o``     out 1     engine accesses are served
+   ``mce_o``           out 1     machine-check-class error (not yet built, low)
+   ``stream_fence_o``  out 8     stream fenced (not yet built, zero)
+   ``job_retry_o``     out 8     one-cycle retry of the stream's job (not yet
+                                 built, zero)
+   ``irq_o``           out 1     OR of the enabled event bits
+   =================== === ===== ===================================================
+
+Engine side of the collars
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Arrays are packed, index 0 is macro 0 of the class. History macro ``i`` is
+macro ``i``, hash-head macro ``i`` is macro ``16 + i`` and Huffman macro ``i``
+is macro ``20 + i``.
+
+.. table::
+
+   ========================== === ========== ==========================
+   port                       dir width      description
+   ========================== === ========== ==========================
+   ``eng_hist_re_i``          in  16         read enable
+   ``eng_hist_raddr_i``       in  16 x 11    read row
+   ``eng_hist_rdata_o``       out 16 x 72    read data, cycle after the read
+   ``eng_hist_we_i``          in  16         write enable
+   ``eng_hist_waddr_i``       in  16 x 11    write row
+   ``eng_hist_wdata_i``       in  16 x 72    write data
+   ``eng_hash_cs_i``          in  4          access enable
+   ``eng_hash_we_i``          in  4          write (with ``cs``)
+   ``eng_hash_addr_i``        in  4 x 10     row
+   ``eng_hash_wdata_i``       in  4 x 64     write data
+   ``eng_hash_rdata_o``       out 4 x 64     read data, cycle after the read
+   ``eng_huff_cs_i``          in  4          access enable
+   ``eng_huff_we_i``          in  4          write (with ``cs``)
+   ``eng_huff_addr_i``        in  4 x 9      row
+   ``eng_huff_wdata_i``       in  4 x 36     write data
+   ``eng_huff_rdata_o``       out 4 x 36     read data, cycle after the read
+   ========================== === ========== ==========================
+
+Macro side of the collars
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. table::
+
+   ========================== === ========== ==========================
+   port                       dir width      description
+   ========================== === ========== ==========================
+   ``mem_hist_re_o``          out 16         read enable
+   ``mem_hist_raddr_o``       out 16 x 11    read row
+   ``mem_hist_rdata_i``       in  16 x 73    read data, cycle after the read
+   ``mem_hist_we_o``          out 16         write enable
+   ``mem_hist_waddr_o``       out 16 x 11    write row
+   ``mem_hist_wdata_o``       out 16 x 73    write data
+   ``mem_hash_cs_o``          out 4          access enable
+   ``mem_hash_we_o``          out 4          write
+   ``mem_hash_addr_o``        out 4 x 10     row
+   ``mem_hash_wdata_o``       out 4 x 65     write data
+   ``mem_hash_rdata_i``       in  4 x 65     read data
+   ``mem_huff_cs_o``          out 4          access enable
+   ``mem_huff_we_o``          out 4          write
+   ``mem_huff_addr_o``        out 4 x 9      row
+   ``mem_huff_wdata_o``       out 4 x 37     write data
+   ``mem_huff_rdata_i``       in  4 x 37     read data
+   ========================== === ========== ==========================
+
+Macro timing
+------------
+
+A macro samples its inputs on the rising edge of ``clk_i``. Read data is
+valid in the next cycle and holds until the next read on that port. On a
+two-port macro, a read and a write to one row in the same cycle return the
+old data. A one-port macro reads when ``cs`` is high and ``we`` low, and
+writes when both are high.
+
+Engine access
+-------------
+
+A read issued by the engine in cycle ``t`` returns its data on the engine
+read data port in cycle ``t+1``. In functional mode the collar adds no
+cycle. The read data port is defined only in the cycle after a read.
+
+Data passes a column shift. With a valid column entry ``c``, logical bit
+``j`` is stored in physical bit ``j`` for ``j < c`` and in physical bit
+``j+1`` for ``j >= c``. Without one, logical bit ``j`` is stored in physical
+bit ``j`` and physical bit ``W`` receives a copy of logical bit ``W-1``.
+A row named by a valid remap entry ``k`` is served by spare row ``k``. A
+write to it writes the spare row and, harmlessly, the macro row. A read of it
+returns the spare row. A read and a write of one remapped row in one cycle
+return the old data, as the macro does.
+
+An engine access is performed only in functional mode (and, once built, in
+transparent mode). In every other case it is dropped: a read returns zero in
+the next cycle, a write changes nothing, the macro's bit in ``PROTO_ERR`` is
+set and the ``PROTO_ERR`` event is raised. Before ``mem_ready_o`` rises every
+engine access is dropped this way. During a March run the macros of the run
+drop engine accesses. Macros outside the run keep serving the engine, and the
+order of engine and test accesses to different macros is free.
+
+Register map
+------------
+
+The register file answers on APB and through the TAP bridge. Offsets are byte
+addresses. Reserved bits read zero and ignore writes. ``RW`` bits read back
+what was written. ``W1`` bits act when written with one and read zero.
+``W1C`` bits clear when written with one.
+
+.. table::
+
+   ======== ============== ====== ==================================================
+   offset   name           access content
+   ======== ============== ====== ==================================================
+   0x000    ``ID``         RO     32'h434D_4201
+   0x004    ``CTRL``       W1/RW  [0] START, [1] ABORT, [2] RELEASE (W1);
+                                  [3] LOCK (RW)
+   0x008    ``RUN_CFG``    RW     [0] STOP_ON_FAIL, [1] PHYS, [2] BUILTIN
+   0x00C    ``STATUS``     RO     see below
+   0x010    ``EVENT``      W1C    see below
+   0x014    ``IRQ_EN``     RW     one enable per ``EVENT`` bit
+   0x018    ``BUDGET``     RW     [3:0] active macros in a POST wave, 1 to 8
+   0x01C    ``MASK``       RW     [23:0] macros of a software run
+   0x020    ``SKIP``       RW     [15:0] skip count ``k`` of stop-on-fail
+   0x024    ``ADDR_LO``    RW     [11:0] first row of a software run, reset 0
+   0x028    ``ADDR_HI``    RW     [11:0] last row of a software run, reset 4095
+   0x02C    ``CMP_MASK0``  RW     bits 31:0 of the compare mask (1: not compared)
+   0x030    ``CMP_MASK1``  RW     bits 63:32
+   0x034    ``CMP_MASK2``  RW     [8:0] bits 72:64
+   0x038    ``RUN_FAILS``  RO     [15:0] failing compares counted by the last
+                                  software run, saturating
+   0x03C    ``CAP_INFO``   RO     [4:0] macro, [8:5] element, [10:9] op,
+                                  [23:12] row, [31] valid
+   0x040    ``CAP_EXP0``   RO     expected word of the capture, bits 31:0
+   0x044    ``CAP_EXP1``   RO     bits 63:32
+   0x048    ``CAP_EXP2``   RO     [8:0] bits 72:64
+   0x04C    ``CAP_READ0``  RO     read word of the capture, bits 31:0
+   0x050    ``CAP_READ1``  RO     bits 63:32
+   0x054    ``CAP_READ2``  RO     [8:0] bits 72:64
+   0x058    ``MACRO_FAIL`` RO     [23:0] sticky fail flag of each collar
+   0x05C    ``PROTO_ERR``  W1C    [23:0] dropped engine access, per macro
+   0x060    ``FUSE_ERR``   RO     [23:0] fuse word of the macro had an error
+   0x080    ``PROG0``      RW     [13:0] March element 0 (layout below)
+   ...      ...            ...    ...
+   0x0BC    ``PROG15``     RW     March element 15
+   0x100    ``FAIL_CNT0``  RO     [7:0] saturating fail count of collar 0
+   ...      ...            ...    one word per macro, to 0x15C
+   0x180    ``REPAIR0``    RO     repair state of macro 0, fuse word layout
+   ...      ...            ...    one word per macro, to 0x1DC
+   ======== ============== ====== ==================================================
+
+``STATUS``:
+
+.. table::
+
+   ==== ================ ====================================================
+   bit  name             meaning
+   ==== ================ ====================================================
+   0    RUN_BUSY         a software run is active
+   1    POST_BUSY        fuse load or POST is running
+   2    MEM_READY        the value of ``mem_ready_o``
+   3    RUN_FAIL         the last software run had a failing compare
+   4    RUN_STOPPED      the last software run stopped on a fail
+   5    RUN_ABORTED      the last software run was aborted
+   6    POST_FAIL        POST found a failing macro
+   7    FUSE_BUSY        the fuse load is running
+   8    CAP_VALID        the capture holds a fail
+   9    WAIT_RELEASE     fuses loaded, POST disabled, waiting for RELEASE
+   ==== ================ ====================================================
+
+``EVENT`` (each bit is set by its event and stays until cleared):
+
+.. table::
+
+   ==== ============ ===========================================================
+   bit  name         set when
+   ==== ============ ===========================================================
+   0    RUN_DONE     a software run ends (completed, stopped or aborted)
+   1    RUN_FAIL     a software run ends with a failing compare
+   2    POST_DONE    POST ends, or the release is taken with POST disabled
+   3    POST_FAIL    POST ends with a failing macro
+   4    CMD_REJECT   a command or write was refused (see below)
+   5    PROTO_ERR    an engine access was dropped
+   6    FUSE_ERR     a fuse word or one of its fields was dropped
+   ==== ============ ===========================================================
+
+``irq_o`` is high while ``EVENT & IRQ_EN`` is non-zero.
+
+Refused accesses
+~~~~~~~~~~~~~~~~
+
+A refused access changes nothing, answers with ``PSLVERR`` (or the access
+error bit on the TAP side) and sets ``EVENT.CMD_REJECT``. The following are
+refused:
+
+* an access to an unmapped offset, a write to a read-only register, or a
+  write with ``pstrb_i`` other than 4'hF;
+* a write to ``CTRL`` with START set while a software run is active, while
+  the fuse load or POST is running, with ``MASK`` zero, or with ``ADDR_LO``
+  above the effective last row;
+* a write to ``PROG0`` to ``PROG15``, ``RUN_CFG``, ``MASK``, ``SKIP``,
+  ``ADDR_LO``, ``ADDR_HI`` or the compare mask while a software run is active,
+  or a write to ``PROG0`` to ``PROG15`` before the fuse load and POST are done;
+* a write to ``MASK`` with more than ``max_active`` (8) bits set;
+* a write to ``BUDGET`` of 0 or more than ``max_active``.
+
+ABORT with no software run active and RELEASE while not waiting are ignored
+without error. A refused ``CTRL`` write acts on none of its bits.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+When an APB access and a bridge access reach the register file in the same
+cycle, the APB access is served first and the bridge access in a later cycle.
+Both see the same rules, so a start from either port while a run or POST is
+active is refused. Two starts that meet are therefore ordered: the first is
+accepted and the second refused.
+
+March programs
+--------------
+
+A program is a list of up to 16 elements. A software run takes ``PROG0``
+onward up to the first element with LAST set (or all 16), unless
+``RUN_CFG.BUILTIN`` selects the constant March C- table. Automatic runs (POST)
+always take March C-.
+
+.. table::
+
+   ======= ========= ===================================================
+   bits    field     meaning
+   ======= ========= ===================================================
+   0       DOWN      address order, 0 up (low to high), 1 down
+   2:1     NOPS_M1   ops in the element minus one (1 to 4 ops)
+   6:3     WRITE     bit ``i``: op ``i`` writes (1) or reads (0)
+   10:7    POL       bit ``i``: op ``i`` data polarity
+   12:11   BG        background: 0 solid, 1 checkerboard, 2 row stripe,
+                     3 column stripe
+   13      LAST      last element of the program
+   ======= ========= ===================================================
+
+March C- is ``up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)``
+with the solid background, elements 0 to 5. It costs ten ops a row.
+
+A run visits rows ``lo`` to ``hi``. For a software run ``lo`` is ``ADDR_LO``
+and ``hi`` is the smaller of ``ADDR_HI`` and ``span - 1``, where ``span`` is
+the largest depth among the run's macros (logical space) or that depth plus
+two (physical space). An automatic run takes ``lo = 0`` and ``hi`` one below
+the largest logical depth of its macros. For every element in order, for every
+row in the element's order, every op of the element is issued. One op is
+issued every cycle with no gap between rows or elements. A collar ignores ops
+whose row is not below its depth (logical) or its depth plus two (physical).
+
+Expected data
+~~~~~~~~~~~~~
+
+The word written, and the word a read expects, has bit ``j`` equal to
+``pol ^ b(bg, r, j)``, where ``r`` is the row and ``b`` is 0 (solid),
+``r[0] ^ j[0]`` (checkerboard), ``r[0]`` (row stripe) or ``j[0]`` (column
+stripe).
+
+In logical space an op reaches the array as an engine access would, through
+the remap and the column shift, over the ``W`` logical bits. In physical space
+rows 0 to ``depth - 1`` are the macro's rows and rows ``depth`` and
+``depth + 1`` are spare rows 0 and 1, all ``W + 1`` bits wide, with no remap
+and no shift.
+
+Fails
+~~~~~
+
+A read fails when a compared bit differs from its expected value. In logical
+space bit ``j`` of the compare mask covers logical bit ``j``. In physical
+space it covers physical bit ``j``. Automatic runs compare every bit.
+
+A fail gives a record of the row, the lowest failing column and a multi-bit
+flag. The column is a physical column: in logical space, the lowest failing
+logical bit ``j`` is reported as ``j + 1`` when a valid column entry ``c <=
+j`` exists, and as ``j`` otherwise.
+
+Fails are ordered by the op's place in the run and then by macro index. A
+run counts its fails in that order (``RUN_FAILS``, saturating at 65535).
+
+In run-to-completion mode every op is issued and the capture holds the first
+fail. In stop-on-fail mode the run stops issuing at the ``k+1``-th fail, where
+``k`` is ``SKIP``. That fail is captured, ``RUN_FAILS`` reads ``k+1`` and
+``RUN_STOPPED`` is set. Ops issued after the stopping op may still reach the
+macros, so their contents after a stop are unspecified, and the fail counts
+and flags of the collars may include compares of those ops. If a stop-on-fail
+run has ``k`` or fewer fails it completes, ``RUN_STOPPED`` is clear and the
+capture is not valid. Software collects successive fails by rerunning with a
+larger ``k``.
+
+The capture holds the macro index, element index, op index, row, expected
+word and read word. The words are ``W`` bits wide in logical space and
+``W + 1`` bits in physical space, with unused high bits zero. It is cleared at
+the start of every software run and never written by an automatic run.
+
+Each collar keeps a sticky fail flag (``MACRO_FAIL``) and a fail count
+(``FAIL_CNT``, saturating at 255), both cleared when a run that includes the
+macro starts, POST waves included. In run-to-completion mode they count every
+failing compare of the macro exactly.
+
+ABORT stops issuing. The run ends with ``RUN_ABORTED`` set and its results
+so far.
+
+Software runs
+~~~~~~~~~~~~~
+
+A START accepted at a ``CTRL`` write sets ``RUN_BUSY``. The macros of
+``MASK`` drop engine accesses for the whole run. When the last result is in,
+``RUN_BUSY`` falls and ``RUN_DONE`` (and ``RUN_FAIL`` if any compare failed)
+is raised in the same cycle. A run of ``n`` ops ends within ``n + 32`` cycles
+of the accepted write. Not yet built: after ``mem_ready_o`` the run will go
+through the quiesce handshake, and macros of live streams will be dropped from
+it and reported.
+
+Fuse load
+---------
+
+After ``rst_ni`` is released the block reads one fuse word per macro, macro 0
+first, with one request outstanding. Each word is:
+
+.. table::
+
+   ======= ============ ==============================================
+   bits    field        meaning
+   ======= ============ ==============================================
+   31      ROW0_VALID   remap entry 0 valid
+   30:20   ROW0         logical row served by spare row 0
+   19      ROW1_VALID   remap entry 1 valid
+   18:8    ROW1         logical row served by spare row 1
+   7       COL_VALID    column entry valid
+   6:0     COL          physical column replaced by the shift
+   ======= ============ ==============================================
+
+Rows are right-aligned for the smaller macros. An entry is dropped, and the
+macro's ``FUSE_ERR`` bit and the ``FUSE_ERR`` event are set, when its row is
+not below the logical depth, when its column is above ``W``, or when ROW1
+equals ROW0 with both valid (entry 1 is dropped). A fuse word acknowledged
+with ``fuse_err_i`` is dropped whole. The fuse box must acknowledge every
+request. The accepted entries are the macro's repair state, shown in
+``REPAIR0`` to ``REPAIR23`` in the same layout.
+
+POST
+----
+
+With ``post_en_i`` high, POST starts when the fuse load ends. It runs March C-
+in waves. The macros are taken in order of depth class, deepest first
+(history, hash head, Huffman), and by index within a class. Each wave takes the
+next ``BUDGET`` macros of that order, so a wave's last slots are filled from
+the next class. ``BUDGET`` is read when a wave starts. Each wave is an
+automatic run over its macros. When the last wave ends, ``POST_DONE`` (and
+``POST_FAIL`` if any macro failed) is raised and ``mem_ready_o`` rises.
+
+``BUDGET`` is loaded from ``post_budget_i`` in the first cycle after reset
+release, before the first wave, so that the chip can set the POST budget
+without software. It can be changed afterwards.
+
+A fault-free POST at a budget of 8 ends within 56,000 cycles of reset
+release.
+
+With ``post_en_i`` low, the block loads the fuses, sets ``WAIT_RELEASE`` and
+waits. Software can run tests in that state. Writing RELEASE raises
+``mem_ready_o`` and ``POST_DONE``. Not yet built: analysis, spare tests and
+repair of failing macros before ``mem_ready_o``. In this release a macro that
+fails POST stays in service and is shown in ``MACRO_FAIL`` and
+``POST_FAIL``.
+
+TAP
+---
+
+The TAP is an IEEE 1149.1 controller with a 4-bit instruction register.
+
+.. table::
+
+   ========= ======= =========================================
+   code      name    data register
+   ========= ======= =========================================
+   4'b0001   IDCODE  32-bit identification, reset instruction
+   4'b0100   IJTAG   the SIB network
+   4'b1111   BYPASS  1 bit
+   others    BYPASS  1 bit
+   ========= ======= =========================================
+
+Capture-IR loads 4'b0101. The IDCODE is ``32'h1CB0_0001`` in the default
+configuration. Test-Logic-Reset, entered by ``trst_ni`` or by five TCK cycles
+with TMS high, selects IDCODE and closes the SIBs. The eight controllers of a
+chip chain TDI to TDO.
+
+SIB network
+~~~~~~~~~~~
+
+Under IJTAG the data register is a chain of three SIBs, each with its segment.
+A SIB is one bit. Update-DR sets it to the value shifted in, and an open SIB
+inserts its segment into the chain. Capture-DR loads each SIB bit with its
+state. The chain, from the bit next to TDO, is:
+
+.. table::
+
+   ========== ================ =======================================
+   position   element          length
+   ========== ================ =======================================
+   1          SIB status       1
+   2          status segment   16, when SIB status is open
+   3          SIB access       1
+   4          access segment   44, when SIB access is open
+   5          SIB diag         1
+   6          diag segment     186, when SIB diag is open
+   ========== ================ =======================================
+
+Bit 0 of a segment is the one nearer TDO. A scan of ``L`` bits shifts in
+``b[0]`` first and ends with ``b[p]`` at chain position ``p`` counted from 0
+next to TDO, so a scan value taken as an integer, LSB first, maps bit ``p`` to
+position ``p``. Segments ignore Update-DR except as stated.
+
+Status segment (captured at Capture-DR):
+
+.. table::
+
+   ===== ============== ==========================================================
+   bit   name           meaning
+   ===== ============== ==========================================================
+   0     BUSY           a bridge access is in flight (TCK side)
+   1     TARGET_READY   the engine domain is out of reset (synchronized)
+   2     ACC_ERR        the last access was refused, aborted or answered with
+                        an error
+   3     RUN_BUSY       snapshot of ``STATUS.RUN_BUSY``
+   4     RUN_DONE       snapshot of ``EVENT.RUN_DONE``
+   5     RUN_FAIL       snapshot of ``STATUS.RUN_FAIL``
+   6     POST_BUSY      snapshot of ``STATUS.POST_BUSY``
+   7     MEM_READY      snapshot of ``STATUS.MEM_READY``
+   8     POST_FAIL      snapshot of ``STATUS.POST_FAIL``
+   9     CAP_VALID      snapshot of ``STATUS.CAP_VALID``
+   10    RUN_STOPPED    snapshot of ``STATUS.RUN_STOPPED``
+   11    DIAG_PENDING   a diagnostic snapshot was requested and has not arrived
+   12    SNAP_VALID     a status snapshot has arrived since the last TAP reset
+   15:13 reserved       zero
+   ===== ============== ==========================================================
+
+Bits 3 to 10 come from one snapshot taken in a single ``clk_i`` cycle, so
+RUN_DONE and RUN_FAIL of a run are always seen together. Snapshots are
+refreshed continuously through a request and acknowledge handshake. A
+snapshot is at most ten TCK cycles plus six ``clk_i`` cycles old.
+
+Access segment:
+
+.. table::
+
+   ====== ======= ============================== ==============================
+   bits   field   shifted in (used at Update-DR) captured at Capture-DR
+   ====== ======= ============================== ==============================
+   0      GO      1 launches an access           BUSY
+   1      WRITE   1 write, 0 read                ACC_ERR
+   11:2   ADDR    word address (byte address     address of the last launched
+                  bits 11:2)                     access
+   43:12  DATA    write data                     read data of the last
+                                                 completed read
+   ====== ======= ============================== ==============================
+
+An Update-DR with GO set launches the access if no access is in flight and
+TARGET_READY is set. Otherwise nothing is launched and ACC_ERR is set. A
+launch clears ACC_ERR and sets BUSY. The access is carried out by the
+register file with the same rules as an APB access. BUSY clears when the
+handshake has completed (the acknowledge has risen and fallen again). ACC_ERR
+is then the access's refusal flag. Polling is done by rescanning with GO
+clear until BUSY reads zero.
+
+Diagnostic segment: an Update-DR while SIB diag is open requests a snapshot
+of the run results and sets DIAG_PENDING, which clears when the snapshot has
+arrived. Capture-DR loads the last snapshot: bits 15:0 are ``RUN_FAILS``,
+bits 88:16 the read word, bits 161:89 the expected word, 173:162 the row,
+175:174 the op, 179:176 the element, 184:180 the macro and bit 185 the valid
+flag of the capture.
+
+Bridge
+~~~~~~
+
+The bridge is a four-phase request and acknowledge between TCK and
+``clk_i``. The TCK half holds the request fields from Update-DR until the
+handshake completes, and the engine half holds the response until the request
+falls. The engine half acts on a rising edge of the request only, and after
+its own reset it ignores a request that is already high until it has seen it
+low. TRST clears the request and BUSY but never the request fields, so a
+request caught by TRST is carried out as issued or not at all. Target-ready is
+a flag set by the engine domain after its reset and cleared by ``rst_ni``. It
+crosses through two TCK flops that ``rst_ni`` does not reset, and only that
+synchronized value gates a launch, BUSY and the abort. When it falls while an
+access is in flight, the access is aborted: BUSY clears, ACC_ERR is set and
+the request falls.
+
+Reading one fail over the TAP takes one IR scan (IJTAG), one DR scan to open
+SIB diag, one to request the snapshot and one to shift it out.
