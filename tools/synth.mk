@@ -1,0 +1,17 @@
+include tools/flow.mk
+
+BUILD     ?= build/synth
+TOP       ?= cmb_top
+LIB_DIR   ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS  = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+             $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || (echo "synth: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
+	mkdir -p $(BUILD)
+	$(SYNTH) tools/synth.tcl $(TOP) rtl/$(TOP).f syn/$(TOP).sdc $(BUILD) $(SLOW_LIBS) > $(BUILD)/synth.log 2>&1 || (tail -40 $(BUILD)/synth.log; exit 1)
+	@grep -E "WNS|TNS|slack|cells" $(BUILD)/synth.log | tail -20
