@@ -1,0 +1,186 @@
+module cmb_eng_1p_model #(
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned W = 64,
+    parameter int unsigned AW = 10
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    output logic          cs_o,
+    output logic          we_o,
+    output logic [AW-1:0] addr_o,
+    output logic [ W-1:0] wdata_o,
+    input  logic [ W-1:0] rdata_i
+);
+
+  localparam int unsigned MAX_REPORTS = 10;
+  localparam int unsigned RANDOM_WORDS = (W + 31) / 32;
+
+  logic [W-1:0] shadow[DEPTH];
+  bit written[DEPTH];
+
+  bit running;
+  bit alternate;
+  bit expect_dropped;
+  bit phase;
+  int unsigned read_percent;
+  int unsigned write_percent;
+  int unsigned row_lo;
+  int unsigned row_hi;
+  int unsigned random_state = 32'h2545_f491;
+
+  bit check_pending;
+  int unsigned check_row;
+  logic [W-1:0] check_expected;
+
+  int unsigned num_errors;
+  int unsigned num_checked;
+  int unsigned num_writes;
+
+  initial begin
+    cs_o = '0;
+    we_o = '0;
+    addr_o = '0;
+    wdata_o = '0;
+  end
+
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic logic [W-1:0] random_word();
+    logic [W-1:0] word;
+    for (int i = 0; i < RANDOM_WORDS; i++) word = W'({word, next_random()});
+    return word;
+  endfunction
+
+  function automatic logic [AW-1:0] random_row();
+    return AW'(row_lo + next_random() % (row_hi - row_lo + 1));
+  endfunction
+
+  // controls
+  function automatic void start(int seed, int read_pct, int write_pct, int lo, int hi);
+    if (lo < 0 || hi < lo || hi >= DEPTH) begin
+      $error("%m: row range %0d..%0d is not valid", lo, hi);
+      return;
+    end
+    if (read_pct < 0 || write_pct < 0 || read_pct + write_pct > 100) begin
+      $error("%m: percentages %0d and %0d are not valid", read_pct, write_pct);
+      return;
+    end
+    random_state = seed * 32'h9e37_79b9 ^ 32'h2545_f491;
+    if (random_state == 0) random_state = 32'h2545_f491;
+    read_percent = read_pct;
+    write_percent = write_pct;
+    row_lo = lo;
+    row_hi = hi;
+    phase = 1'b0;
+    running = 1'b1;
+  endfunction
+
+  function automatic void stop();
+    running = 1'b0;
+  endfunction
+
+  function automatic void set_pattern_alternate(bit on);
+    alternate = on;
+  endfunction
+
+  function automatic void set_expect_dropped(bit on);
+    expect_dropped = on;
+  endfunction
+
+  function automatic void clear_shadow();
+    for (int row = 0; row < DEPTH; row++) written[row] = 1'b0;
+  endfunction
+
+  function automatic int unsigned errors();
+    return num_errors;
+  endfunction
+
+  function automatic int unsigned reads_checked();
+    return num_checked;
+  endfunction
+
+  function automatic int unsigned writes_done();
+    return num_writes;
+  endfunction
+
+  function automatic void cancel_check();
+    check_pending = 1'b0;
+  endfunction
+
+  function automatic void check_read();
+    if (!check_pending) return;
+    check_pending = 1'b0;
+    num_checked++;
+    if (rdata_i !== check_expected) begin
+      num_errors++;
+      if (num_errors <= MAX_REPORTS) begin
+        $display("%m: read mismatch at %0t row %0d expected %h seen %h", $time, check_row,
+                 check_expected, rdata_i);
+      end
+    end
+  endfunction
+
+  function automatic void note_issue();
+    if (cs_o !== 1'b1) return;
+    if (we_o === 1'b1) begin
+      num_writes++;
+      if (!expect_dropped) begin
+        shadow[addr_o]  = wdata_o;
+        written[addr_o] = 1'b1;
+      end
+    end else begin
+      check_row = int'(addr_o);
+      if (expect_dropped) begin
+        check_pending  = 1'b1;
+        check_expected = '0;
+      end else if (written[addr_o]) begin
+        check_pending  = 1'b1;
+        check_expected = shadow[addr_o];
+      end
+    end
+  endfunction
+
+  // one access at most, read or write in the ratio of the percentages
+  function automatic void plan_next();
+    int unsigned draw;
+    bit access;
+    bit write;
+    phase  = !phase;
+    access = 1'b0;
+    write  = 1'b0;
+    if (running && read_percent + write_percent != 0) begin
+      draw = next_random() % 100;
+      if (alternate) begin
+        access = phase;
+        write  = draw % (read_percent + write_percent) >= read_percent;
+      end else begin
+        access = draw < read_percent + write_percent;
+        write  = draw >= read_percent;
+      end
+    end
+    cs_o <= access;
+    we_o <= write;
+    addr_o <= random_row();
+    wdata_o <= random_word();
+  endfunction
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cs_o <= 1'b0;
+      we_o <= 1'b0;
+      addr_o <= '0;
+      wdata_o <= '0;
+      cancel_check();
+    end else begin
+      check_read();
+      note_issue();
+      plan_next();
+    end
+  end
+
+endmodule
