@@ -1,0 +1,3 @@
+../../rtl/cmb_pkg.sv
+../../rtl/cmb_repair.sv
+tb_repair.sv

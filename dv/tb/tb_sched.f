@@ -1,0 +1,3 @@
+../../rtl/cmb_pkg.sv
+../../rtl/cmb_sched.sv
+tb_sched.sv
