@@ -14,4 +14,5 @@ synth:
 	@test -n "$(FLOW_HOME)" || (echo "synth: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
 	mkdir -p $(BUILD)
 	$(SYNTH) tools/synth.tcl $(TOP) rtl/$(TOP).f syn/$(TOP).sdc $(BUILD) $(SLOW_LIBS) > $(BUILD)/synth.log 2>&1 || (tail -40 $(BUILD)/synth.log; exit 1)
-	@grep -E "WNS|TNS|slack|cells" $(BUILD)/synth.log | tail -20
+	@grep -E "^(cells|registers|area|worst slack|total negative slack|clock) " $(BUILD)/synth.log
+	@cat $(BUILD)/collar.rpt

@@ -2,37 +2,193 @@
 lassign $argv top filelist sdc outdir
 set libs [lrange $argv 4 end]
 
+# register name prefixes of each unit, for the grouped path report
+set units {
+  collar      {g_hist* g_hash* g_huff*}
+  march       {u_march.*}
+  access_regs {u_access.* u_regs.*}
+  repair      {u_repair.*}
+  sched       {u_sched.*}
+}
+
+# functional paths through the collars, engine and macro ports
+set collar_paths {
+  hist_read_addr   eng_hist_raddr_i* mem_hist_raddr_o*
+  hist_write_addr  eng_hist_waddr_i* mem_hist_waddr_o*
+  hist_write_data  eng_hist_wdata_i* mem_hist_wdata_o*
+  hist_read_data   mem_hist_rdata_i* eng_hist_rdata_o*
+  hash_addr        eng_hash_addr_i*  mem_hash_addr_o*
+  hash_write_data  eng_hash_wdata_i* mem_hash_wdata_o*
+  hash_read_data   mem_hash_rdata_i* eng_hash_rdata_o*
+  huff_addr        eng_huff_addr_i*  mem_huff_addr_o*
+  huff_write_data  eng_huff_wdata_i* mem_huff_wdata_o*
+  huff_read_data   mem_huff_rdata_i* eng_huff_rdata_o*
+}
+
+# source files and include folders of a file list
 proc list_files {flist} {
   set dir [file dirname $flist]
   set fh [open $flist r]
   set files {}
+  set includes {}
   foreach line [split [read $fh] "\n"] {
     set line [string trim $line]
     if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
       continue
     }
-    if {[string match "-F *" $line]} {
-      lappend files {*}[list_files [file join $dir [string trim [string range $line 3 end]]]]
+    if {[string match "-F *" $line] || [string match "-f *" $line]} {
+      lassign [list_files [file join $dir [string trim [string range $line 3 end]]]] more more_includes
+      lappend files {*}$more
+      lappend includes {*}$more_includes
+    } elseif {[string match "+incdir+*" $line]} {
+      foreach folder [lrange [split $line +] 2 end] {
+        lappend includes [file join $dir $folder]
+      }
+    } elseif {[string match "-*" $line] || [string match "+*" $line]} {
+      puts "synth: option '$line' of $flist is not passed on"
     } else {
       lappend files [file join $dir $line]
     }
   }
   close $fh
-  return $files
+  return [list $files $includes]
 }
 
+# worst slack in a report file, or none
+proc report_slack {path} {
+  set fh [open $path r]
+  set text [read $fh]
+  close $fh
+  if {[regexp -line {^\s*(-?[0-9.]+)\s+slack} $text -> slack]} {
+    return $slack
+  }
+  if {[regexp {slack (-?[0-9.]+)} $text -> slack]} {
+    return $slack
+  }
+  return none
+}
+
+# input delay, arrival and slack of the first full path in a report file
+proc path_figures {path} {
+  set fh [open $path r]
+  set text [read $fh]
+  close $fh
+  set delay 0
+  set arrival none
+  regexp -line {^\s*(-?[0-9.]+)\s+-?[0-9.]+\s+input delay} $text -> delay
+  regexp -line {^\s*(-?[0-9.]+)\s+arrival at} $text -> arrival
+  return [list $delay $arrival [report_slack $path]]
+}
+
+# register data inputs and register cells of a unit, reset pins left out
+proc unit_objects {patterns} {
+  set resets {}
+  foreach pin [all_registers -async_pins] {
+    dict set resets [get_full_name $pin] 1
+  }
+  set pins {}
+  foreach pin [all_registers -data_pins] {
+    set name [get_full_name $pin]
+    if {[dict exists $resets $name]} {
+      continue
+    }
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        lappend pins $pin
+        break
+      }
+    }
+  }
+  set cells {}
+  foreach cell [all_registers -cells] {
+    set name [get_full_name $cell]
+    foreach pattern $patterns {
+      if {[string match $pattern $name]} {
+        lappend cells $cell
+        break
+      }
+    }
+  }
+  return [list $pins $cells]
+}
+
+# setup
 file mkdir $outdir
+set_thread_count 8
+set_design_rules -same_polarity
 foreach lib $libs {
   read_liberty $lib
 }
-read_rtl -top $top {*}[list_files $filelist]
-read_sdc $sdc
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_design_rules -same_polarity
-set_thread_count 8
+lassign [list_files $filelist] files includes
+set include_options {}
+foreach folder $includes {
+  lappend include_options -include $folder
+}
+read_rtl -top $top {*}$include_options {*}$files
+read_sdc $sdc
+
 synthesize
-report_results
-report_cell_usage > $outdir/cells.rpt
-report_checks -path_count 30 -format end > $outdir/paths_end.rpt
-report_checks -path_count 5 > $outdir/paths.rpt
 write_netlist $outdir/$top.v
+
+# totals
+report_results
+report_results > $outdir/results.rpt
+report_cell_usage > $outdir/cells.rpt
+report_estimate -path_count 10 > $outdir/estimate.rpt
+
+# worst setup slack of each clock
+set fh [open $outdir/clocks.rpt w]
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  report_checks -to $clock -path_count 1 > $outdir/clock_$name.rpt
+  set line [format "clock %-8s period %8.1f ps  worst setup slack %s ps" \
+    $name [get_property $clock period] [report_slack $outdir/clock_$name.rpt]]
+  puts $line
+  puts $fh $line
+}
+close $fh
+
+# worst endpoints
+report_checks -path_count 30 -format end > $outdir/paths_end.rpt
+report_checks -path_count 30 > $outdir/paths.rpt
+report_checks -slack_max 100 -path_count 100000 -format end > $outdir/paths_under_100ps.rpt
+
+# worst paths by unit, once by the register that captures and once by the one that launches
+file delete $outdir/units.rpt
+foreach {unit patterns} $units {
+  lassign [unit_objects $patterns] pins cells
+  set fh [open $outdir/units.rpt a]
+  puts $fh "\nunit $unit, [llength $pins] register inputs, paths that end in it"
+  close $fh
+  if {[llength $pins] > 0} {
+    report_checks -to $pins -path_count 10 -format end >> $outdir/units.rpt
+    report_checks -to $pins -path_count 3 > $outdir/unit_${unit}_to.rpt
+  }
+  set fh [open $outdir/units.rpt a]
+  puts $fh "\nunit $unit, [llength $cells] registers, paths that start in it"
+  close $fh
+  if {[llength $cells] > 0} {
+    report_checks -from $cells -path_count 10 -format end >> $outdir/units.rpt
+    report_checks -from $cells -path_count 3 > $outdir/unit_${unit}_from.rpt
+  }
+}
+
+# functional paths through the collars
+set fh [open $outdir/collar.rpt w]
+foreach {name from to} $collar_paths {
+  set starts [get_ports -quiet $from]
+  set ends [get_ports -quiet $to]
+  if {[llength $starts] == 0 || [llength $ends] == 0} {
+    continue
+  }
+  report_checks -from $starts -to $ends -path_count 1 > $outdir/collar_$name.rpt
+  lassign [path_figures $outdir/collar_$name.rpt] delay arrival slack
+  if {$arrival eq "none"} {
+    set logic none
+  } else {
+    set logic [format %.1f [expr {$arrival - $delay}]]
+  }
+  puts $fh [format "%-16s %-18s %-18s collar delay %8s ps  slack %s ps" $name $from $to $logic $slack]
+}
+close $fh
