@@ -9,7 +9,11 @@ set tck_period 20000
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 create_clock -name tck_i -period $tck_period [get_ports tck_i]
 
-set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks tck_i]
+# port delays refer to a virtual copy of the engine clock, so the clock tree
+# latency of the block is not handed to its input paths as extra time
+create_clock -name clk_v -period $clk_period
+
+set_clock_groups -asynchronous -group [get_clocks {clk_i clk_v}] -group [get_clocks tck_i]
 
 # collar ports
 # The engine and the macros share the cycle with the collar, which keeps 30% of it.
@@ -29,14 +33,14 @@ set engine_outputs [get_ports {eng_hist_*_o eng_hash_*_o eng_huff_*_o}]
 set macro_inputs [get_ports {mem_hist_*_i mem_hash_*_i mem_huff_*_i}]
 set macro_outputs [get_ports {mem_hist_*_o mem_hash_*_o mem_huff_*_o}]
 
-set_input_delay -max $engine_in_max -clock clk_i $engine_inputs
-set_input_delay -min $engine_in_min -clock clk_i $engine_inputs
-set_output_delay -max $engine_out_max -clock clk_i $engine_outputs
-set_output_delay -min $engine_out_min -clock clk_i $engine_outputs
-set_input_delay -max $macro_in_max -clock clk_i $macro_inputs
-set_input_delay -min $macro_in_min -clock clk_i $macro_inputs
-set_output_delay -max $macro_out_max -clock clk_i $macro_outputs
-set_output_delay -min $macro_out_min -clock clk_i $macro_outputs
+set_input_delay -max $engine_in_max -clock clk_v $engine_inputs
+set_input_delay -min $engine_in_min -clock clk_v $engine_inputs
+set_output_delay -max $engine_out_max -clock clk_v $engine_outputs
+set_output_delay -min $engine_out_min -clock clk_v $engine_outputs
+set_input_delay -max $macro_in_max -clock clk_v $macro_inputs
+set_input_delay -min $macro_in_min -clock clk_v $macro_inputs
+set_output_delay -max $macro_out_max -clock clk_v $macro_outputs
+set_output_delay -min $macro_out_min -clock clk_v $macro_outputs
 
 # APB, fuse box and the other engine-domain ports
 set system_in_max [expr {0.50 * $clk_period}]
@@ -56,10 +60,10 @@ set system_outputs [get_ports {
   qsc_req_o qsc_streams_o* qsc_tables_o mem_ready_o mce_o stream_fence_o* job_retry_o* irq_o
 }]
 
-set_input_delay -max $system_in_max -clock clk_i $system_inputs
-set_input_delay -min $system_in_min -clock clk_i $system_inputs
-set_output_delay -max $system_out_max -clock clk_i $system_outputs
-set_output_delay -min $system_out_min -clock clk_i $system_outputs
+set_input_delay -max $system_in_max -clock clk_v $system_inputs
+set_input_delay -min $system_in_min -clock clk_v $system_inputs
+set_output_delay -max $system_out_max -clock clk_v $system_outputs
+set_output_delay -min $system_out_min -clock clk_v $system_outputs
 
 # TAP ports
 # TMS and TDI come from the upstream TDO, which changes on the falling edge of TCK.
