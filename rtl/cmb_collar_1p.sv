@@ -1,0 +1,109 @@
+module cmb_collar_1p #(
+    parameter cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT,
+    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 64,
+    parameter type eng_req_t = logic,
+    parameter type mem_req_t = logic
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  cmb_pkg::cmb_mode_e                               mode_i,
+    input  cmb_pkg::cmb_remap_t                              remap_i,
+    input  cmb_pkg::cmb_op_t                                 op_i,
+    input  logic                   [cmb_pkg::MAX_PWIDTH-1:0] cmp_mask_i,
+    input  logic                                             clr_i,
+    input  logic                                             cap_load_i,
+    input  eng_req_t                                         eng_i,
+    output logic                   [              WIDTH-1:0] eng_rdata_o,
+    output mem_req_t                                         mem_o,
+    input  logic                   [                WIDTH:0] mem_rdata_i,
+    output cmb_pkg::cmb_fail_rec_t                           rec_o,
+    output cmb_pkg::cmb_cap_data_t                           cap_o,
+    output logic                                             fail_flag_o,
+    output logic                   [cmb_pkg::FAIL_CNT_W-1:0] fail_cnt_o,
+    output logic                                             proto_err_o
+);
+
+  localparam int unsigned AW = cmb_pkg::addr_width(DEPTH);
+
+  logic                    mem_re;
+  logic [ AW-1:0]          mem_raddr;
+  logic                    mem_we;
+  logic [ AW-1:0]          mem_waddr;
+  logic [WIDTH:0]          mem_wdata;
+  logic                    spare_we;
+  logic                    spare_sel;
+  logic [    1:0][WIDTH:0] spare_rows;
+
+  cmb_collar_core #(
+      .CFG  (CFG),
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_core (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .mode_i      (mode_i),
+      .remap_i     (remap_i),
+      .op_i        (op_i),
+      .cmp_mask_i  (cmp_mask_i),
+      .clr_i       (clr_i),
+      .cap_load_i  (cap_load_i),
+      .eng_re_i    (eng_i.cs && !eng_i.we),
+      .eng_raddr_i (eng_i.addr),
+      .eng_we_i    (eng_i.cs && eng_i.we),
+      .eng_waddr_i (eng_i.addr),
+      .eng_wdata_i (eng_i.data),
+      .eng_rdata_o (eng_rdata_o),
+      .mem_re_o    (mem_re),
+      .mem_raddr_o (mem_raddr),
+      .mem_we_o    (mem_we),
+      .mem_waddr_o (mem_waddr),
+      .mem_wdata_o (mem_wdata),
+      .mem_rdata_i (mem_rdata_i),
+      .spare_we_o  (spare_we),
+      .spare_sel_o (spare_sel),
+      .spare_rows_i(spare_rows),
+      .rec_o       (rec_o),
+      .cap_o       (cap_o),
+      .fail_flag_o (fail_flag_o),
+      .fail_cnt_o  (fail_cnt_o),
+      .proto_err_o (proto_err_o)
+  );
+
+  cmb_spare_rows #(
+      .WIDTH(WIDTH)
+  ) u_spare (
+      .clk_i  (clk_i),
+      .we_i   (spare_we),
+      .sel_i  (spare_sel),
+      .wdata_i(mem_wdata),
+      .rows_o (spare_rows)
+  );
+
+  // on a single port both core addresses carry the same row
+  logic unused_waddr;
+  assign unused_waddr = ^mem_waddr;
+
+  always_comb begin
+    mem_o      = '0;
+    mem_o.cs   = mem_re || mem_we;
+    mem_o.we   = mem_we;
+    mem_o.addr = mem_raddr;
+    mem_o.data = mem_wdata;
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert ($bits(eng_i.data) == int'(WIDTH));
+    assert ($bits(mem_o.data) == int'(WIDTH + 1));
+    assert ($bits(mem_o.addr) == int'(AW));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_re || mem_we |-> mem_raddr == mem_waddr);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(mode_i inside {cmb_pkg::MODE_FUNC, cmb_pkg::MODE_TRANSP}) && !$past(
+      op_i.valid
+  ) |-> !mem_o.cs);
+`endif
+
+endmodule
