@@ -235,8 +235,8 @@ write to it writes the spare row and, harmlessly, the macro row. A read of it
 returns the spare row. A read and a write of one remapped row in one cycle
 return the old data, as the macro does.
 
-An engine access is performed only in functional mode (and, once built, in
-transparent mode). In every other case it is dropped: a read returns zero in
+An engine access is performed only in functional mode and in transparent
+mode. In every other case it is dropped: a read returns zero in
 the next cycle, a write changes nothing, the macro's bit in ``PROTO_ERR`` is
 set and the ``PROTO_ERR`` event is raised. Before ``mem_ready_o`` rises every
 engine access is dropped this way. During a March run the macros of the run
@@ -456,6 +456,175 @@ is raised in the same cycle. A run of ``n`` ops ends within ``n + 32`` cycles
 of the accepted write. Not yet built: after ``mem_ready_o`` the run will go
 through the quiesce handshake, and macros of live streams will be dropped from
 it and reported.
+
+Transparent testing
+-------------------
+
+The transparent tester tests the history macros while the engine runs. One
+word of one macro is under test at any time in the whole block. For that
+word the tester reads the stored data ``D`` into a holding register, writes
+``~D``, reads the word back and checks it against ``~D``, and writes ``D``
+back. The four ops are R1, W1, R2 and W2. Each op is offered to the macro
+port it needs (reads to the read port, writes to the write port) and is
+accepted in the first cycle in which the engine leaves that port idle. The
+engine keeps priority and never stalls. Transparent ops pass the remap and
+the column shift as engine accesses do, over the ``W`` logical bits.
+
+W1 is offered in the cycle after R1's data is captured, that is two cycles
+after R1 is accepted. R2 is offered in the cycle after W1 is accepted, W2 in
+the cycle after R2 is accepted, and the next word's R1 in the cycle after W2
+is accepted.
+
+Hold window
+~~~~~~~~~~~
+
+From the cycle in which W1 is accepted up to and including the cycle in
+which W2 is accepted, an engine read of the word under test returns ``D``
+from the holding register. Whether a read hits is decided in the cycle it is
+issued and travels with the read, so the data returned is the value that
+was valid at issue. Outside the window an engine read returns the macro's
+data as usual.
+
+Aborts and stops
+~~~~~~~~~~~~~~~~
+
+An engine write to the word under test in any cycle from R1's acceptance up
+to and including W2's acceptance aborts the word. No tester op of that word
+is accepted in a later cycle, the holding register is invalidated, the
+engine's data stays in the macro and the word is retried from R1. After four
+aborts in a row the word is skipped and counted. A W2 cannot be accepted in
+the cycle of an engine write, because the engine holds the write port.
+
+An engine write to the word is seen through a register. An op accepted in
+the cycle of the write stands, but the word is aborted, no op of it is
+accepted from the next cycle on, and the retry's R1 is offered two cycles
+after the write. Invalidating the holding register clears its valid bit
+only, so a read that hit in the cycle of the write still returns ``D``. The
+data of an R1 or R2 of an aborted or dropped word are discarded. The abort
+count rises once per try and is cleared when the word is tested, skipped or
+dropped.
+
+Every other reason to stop (sweep disabled, a March run or quiesce window
+for the macro, a remap change, a move to another macro) takes effect only at
+a word boundary. If W1 has not been accepted when the stop is requested, the
+word is dropped at once (the macro still holds ``D``). Otherwise the word
+runs on to W2's acceptance with the hold window intact, and the collar
+leaves transparent mode in the next cycle. The macro therefore never holds
+``~D`` of a word that the tester has left. A stop request is registered
+like an abort, and an op accepted in the cycle in which the stop is
+requested stands, so a W1 accepted in that cycle makes the word run on. An
+abort of a word that is running on ends it without a retry, and the collar
+leaves transparent mode in the cycle after the abort takes effect. A remap
+is applied, and a March run starts on a history macro, only after its collar
+has left transparent mode. A word ends (tested, skipped or dropped) within
+16 cycles in which the port of its offered op is idle.
+
+Sweep
+~~~~~
+
+With ``TT_CTRL.SWEEP`` set and ``mem_ready_o`` high, the tester sweeps the
+history macros in index order, each from ``TT_LO`` to ``TT_HI``, and wraps
+from the last to the first. A macro in a March run or fenced is passed over.
+A TARGET_GO write makes the tester move to ``TT_CTRL.TARGET`` at the next
+word boundary and run one pass over it, after which the sweep goes on with
+the next macro. A pass ends when every word of the range has been tested or
+skipped. Its macro's pass count is then incremented.
+
+A check fail (any logical bit of R2 differing from ``~D``) gives a fail
+record (row, lowest failing physical column, multi-bit flag) on the
+analyzer's transparent lane, increments the macro's transparent fail count
+and raises the ``TT_FAIL`` event. The word is still restored from the
+holding register.
+
+With half of the slots of each port idle at random, a pass over one history
+macro (2048 words) ends within 32,768 cycles.
+
+.. table::
+
+   ======== ============== ====== =================================================
+   offset   name           access content
+   ======== ============== ====== =================================================
+   0x300    ``TT_CTRL``    RW/W1  [0] SWEEP (RW), [8:4] TARGET (RW), [12] TARGET_GO
+                                  (W1)
+   0x304    ``TT_LO``      RW     [10:0] first word of a pass, reset 0
+   0x308    ``TT_HI``      RW     [10:0] last word of a pass, reset 2047
+   0x30C    ``TT_STATUS``  RO     [0] active, [8:4] macro under test, [26:16] word
+                                  under test
+   0x340    ``TT_COUNT0``  RO     history macro 0: [15:0] passes, [23:16] skipped
+                                  words, [31:24] fails, each saturating
+   ...      ...            ...    one word per history macro, to 0x37C
+   ======== ============== ====== =================================================
+
+A write to ``TT_LO`` or ``TT_HI`` takes effect at the start of the next
+pass. ``TT_LO`` above ``TT_HI`` is refused. ``EVENT`` bit 7 (``TT_FAIL``) is
+set by a transparent check fail and bit 8 (``TT_PASS``) when a pass ends.
+
+Redundancy analysis
+-------------------
+
+Every run to completion in logical space, POST waves included, feeds the
+analyzer. The macros of a run are bound to analyzer lanes in index order (the
+lowest macro of the mask to lane 0), so a run holds at most ``max_active``
+(8) macros. Stop-on-fail runs, aborted runs and physical-space runs are not
+analyzed and leave the macro's result unchanged.
+
+A lane keeps the fails of its macro while the run goes on. A record equal to
+a stored entry (same row and column) is merged into it, and a multi-bit flag
+is kept if either had it. A row is must-repair when it has a multi-bit fail
+or fails in two distinct columns. A column is must-repair when it has fails
+in three distinct rows. A fail in a must-repair line is absorbed. At most
+eight other entries are stored. A ninth distinct entry overflows the store
+and the macro is unrepairable, because a repair is never proposed from an
+incomplete fail map.
+
+When the run ends, each lane's macro is allocated spares. A fail record
+``(r, c)`` names a failing cell. It is a cell of spare row ``k`` when row
+``r`` was served by spare row ``k`` during the run, and a cell of the macro
+otherwise. A multi-bit record stands for at least two failing cells of that
+word. The repair state holds up to two row entries and one column entry, and
+the physical column that carries no data (the unused column ``U``) is the
+column entry when it is valid and column ``W`` otherwise. A repair state
+covers the fails when every failing macro cell ``(r, c)`` has row ``r``
+served by a spare row or ``c = U``, every spare row that serves a row has
+all its known bad cells (the fails just seen in it and its recorded defects)
+in column ``U``, and every recorded bad cell of the spare column lies in a
+row served by a spare row or ``U = W``. Existing entries stay where they are
+unless their spare row cannot be used any more, in which case the entry may
+move to the other spare row. A new or moved entry costs one spare, and so
+does a new column entry.
+
+The allocator tries the existing column state first (a new column entry
+only when none is valid), then each column with a residual fail in
+ascending order as a new column entry. For each it covers what is left by
+rows and keeps the solution with the fewest new spares, the earlier one on a
+tie. The verdict is clean (no fail), repairable (the proposed state covers
+every fail) or unrepairable (no state covers them, or the store overflowed).
+The analyzer never proposes a state that leaves a recorded fail uncovered.
+
+Spare defects are recorded per macro: for each spare row the set of its bad
+columns (one column, or more than one), and for the spare column its bad
+rows (up to two, or more than two). They are empty after reset. In this
+release only the fails seen in spare rows by an analyzed run add to them.
+
+.. table::
+
+   ======== =============== ====== =====================================================
+   offset   name            access content
+   ======== =============== ====== =====================================================
+   0x200    ``ANA0``        RO     result of macro 0: [1:0] verdict (0 not analyzed,
+                                   1 clean, 2 repairable, 3 unrepairable), [2] overflow,
+                                   [4:3] new spares proposed
+   ...      ...             ...    one word per macro, to 0x25C
+   0x280    ``PROPOSAL0``   RO     repair state proposed for macro 0, fuse word layout
+   ...      ...             ...    one word per macro, to 0x2DC
+   ======== =============== ====== =====================================================
+
+A macro's ``ANA`` word is cleared when an analyzed run that includes it
+starts and is written when its allocation ends, at most 64 cycles after
+``RUN_DONE``. A new run (a POST wave included) starts only when the analyzer
+is idle, and a START accepted while it is busy waits for it. Not yet built: applying a proposal,
+spare tests, keeping a failing macro's fail map until its retest, and
+pending repairs.
 
 Fuse load
 ---------

@@ -1,0 +1,46 @@
+include tools/flow.mk
+
+TOP       := cmb_top
+RTL_F     := rtl/cmb_top.f
+SMALL_F   := rtl/cmb_top_small.f
+BUILD     := build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+JOBS      ?= $(shell nproc)
+
+.PHONY: all lint test elab synth formal model mutants ci clean
+
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(TOP) -F $(RTL_F) lint/waivers.vlt
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_top_small -F $(SMALL_F) lint/waivers.vlt
+	$(SLANG) --top $(TOP) -F $(RTL_F) --error-limit 50
+	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
+
+test:
+	$(PYTHON) dv/run_tests.py --sim "$(SIM_RUN)" --sim-random '$(call SIM_RANDOM,SEED,DUT)' --jobs $(JOBS) --build $(BUILD)/test
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(call ELAB_RUN,$(TOP),$(RTL_F)) > $(BUILD)/elab/$(TOP).log 2>&1 || (cat $(BUILD)/elab/$(TOP).log; exit 1)
+	$(call ELAB_RUN,cmb_top_small,$(SMALL_F)) > $(BUILD)/elab/cmb_top_small.log 2>&1 || (cat $(BUILD)/elab/cmb_top_small.log; exit 1)
+	@echo "elab: $(TOP) and cmb_top_small clean"
+
+synth:
+	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
+
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+
+model:
+	dv/murphi/run.sh $(BUILD)/murphi
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TB)' --elab '$(SIM_ELAB)' --equiv '$(EQUIV_RTL)' --build $(BUILD)/mutants --jobs $(JOBS)
+
+ci: lint test elab mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,299 @@
+Verification
+============
+
+The top-level tests check ``cmb_top`` in the default configuration with
+SRAM models on all 24 macros, engine traffic generators, a fuse box model and
+APB and TAP drivers. Every expected value comes from a transaction-level
+reference model written from the interface specification. A test case is a
+short Python file. The model runs the case and writes a plain stimulus file,
+with the expected result of every read filled in, and the testbench executes
+that file in the simulator and compares as it goes.
+
+Reference model
+---------------
+
+The model (``dv/model/cmb_model.py``) holds the macros, the collar path, the
+register file, the fuse load and POST. It works per transaction and has no
+notion of cycles. A run is simulated macro by macro with Python integers as
+bit vectors, and the fails are then merged into the run's order. A fault-free
+POST of all 24 macros takes about 0.3 s.
+
+.. table::
+
+   ====================== =====================================================
+   part                   what the model does
+   ====================== =====================================================
+   macros                 ``depth`` rows of ``W + 1`` bits per macro, initial
+                          contents zero, faults on physical cells
+   spare rows             two per collar, kept across ``rst_ni``, stuck bits
+                          as injected by force in the testbench
+   collar path            remap of up to two rows, column shift, copy of bit
+                          ``W - 1`` into the spare column without a column entry
+   runs                   March C- or ``PROG0`` onward, backgrounds, up and
+                          down order, ``ADDR_LO``/``ADDR_HI`` and span rules,
+                          logical and physical space, compare mask, ops past a
+                          macro's depth ignored
+   results                fail records (row, lowest failing physical column,
+                          multi-bit), order by op then macro index,
+                          ``RUN_FAILS``, capture, ``MACRO_FAIL``, ``FAIL_CNT``
+   stop-on-fail           capture of fail ``k + 1``, ``RUN_FAILS = k + 1``,
+                          counts and flags given as a range, macro contents
+                          marked unknown after the stop
+   fuse load              entry checks, ``REPAIR`` words, ``FUSE_ERR`` bits
+                          and event
+   POST                   waves of ``BUDGET`` macros in index order, each an
+                          automatic March C- over the wave's largest depth
+   register file          reset values, refusal rules, ``STATUS``, ``EVENT``
+                          and ``irq_o``
+   ====================== =====================================================
+
+Contents the model cannot know (after a stop, an abort, a reset in mid-run or
+under engine traffic) are marked unknown, and a case that would read them is
+rejected when its stimulus is generated. ``dv/model/test_cmb_model.py`` holds
+hand-worked checks of the model and runs with or without pytest.
+
+Fault models
+------------
+
+Faults act on physical cells of the macro models. They are applied in this
+order: address decode, write data into the cells with the stuck-at and
+transition faults, coupling effects, and reads with the stuck-at values
+forced.
+
+.. table::
+
+   ===================== =========================================================
+   fault                 behaviour
+   ===================== =========================================================
+   stuck-at              the cell always reads ``v`` and writes do not change it
+   transition            a rising (falling) fault keeps a 0 (1) when 1 (0) is
+                         written over it
+   coupling              a 0 to 1 (trigger 0) or 1 to 0 (trigger 1) write
+                         transition of the aggressor inverts (effect 0), clears
+                         (1) or sets (2) the victim after the write, in the same
+                         word or another
+   address decoder       every access to ``from_row`` reaches ``to_row``
+   spare row defect      a bit of ``u_spare.rows_q`` of a collar is forced
+   ===================== =========================================================
+
+A stuck cell keeps its stored value, so it never triggers a coupling. A
+coupling effect is not a write and ignores transition faults.
+
+Testbench
+---------
+
+``dv/tb/tb_top.sv`` reads the stimulus named by ``+stim=`` and ends with
+``TEST <name> PASS`` or ``TEST <name> FAIL: <reason>``. A failure also raises
+``$error``, and a cycle watchdog (``+max_cycles=``, 2,000,000 by default) ends
+a hung test. The clock period is 2,084 ps and TCK runs freely at 50 MHz unless
+a test changes it. Besides the stimulus checks, the testbench checks at every
+clock edge while ``rst_ni`` is low that ``pready_o``, the fuse request and the
+macro ports are idle and that the engine read data is zero. ``+trace`` prints
+the APB and fuse ports every cycle.
+
+Each engine port carries either the traffic generator of its macro or a
+directed access from the stimulus. The traffic generators keep a shadow
+memory and check every read. They are stopped at every ``rst_ni`` assertion
+and may be restarted afterwards against the same shadow, which checks that
+the data survives the reset.
+
+Tests
+-----
+
+.. table::
+
+   ========================= ===================================================
+   test                      what it covers
+   ========================= ===================================================
+   ``regs_basic``            ``ID``, reset values, read back of every RW
+                             register and of ``PROG0`` to ``PROG15``
+   ``regs_refuse``           unmapped offsets, read-only registers, strobes,
+                             START refusals, writes during a run, ABORT and
+                             RELEASE without effect, ABORT of a run,
+                             ``irq_o``
+   ``dr14_limits``           ``BUDGET`` 0 to 15 and ``MASK`` with 0 to 24 bits
+                             over APB and over the bridge
+   ``post_full``             fault-free POST of all macros at budget 8, cycles
+                             from reset release to ``mem_ready_o`` printed
+                             against 56,000
+   ``post_strap3``           strap 3 gives eight waves, checked on the macro
+                             ports
+   ``post_straps``           strap values 0, 1, 5, 8, 9, 12, 15 and 3
+   ``post_faults``           POST with faults in four waves, refusals while the
+                             fuse load and POST run
+   ``post_disabled``         ``post_en_i`` low, dropped engine accesses and
+                             ``PROTO_ERR``, a run while waiting, RELEASE
+   ``fault_stuck``           stuck-at faults on each macro kind, logical and
+                             physical space
+   ``fault_transition``      rising and falling transition faults on each kind
+   ``fault_coupling``        coupling within and across words on each kind, all
+                             triggers and effects
+   ``fault_addr``            address decoder faults on each kind
+   ``diag_skip``             run-to-completion, then stop-on-fail with every
+                             skip count up to the total, custom program and
+                             physical space
+   ``backgrounds``           the four backgrounds, both orders, ranges, compare
+                             mask in both spaces, 16 elements, four-op elements
+   ``mixed_depth``           one macro of each kind over the full span, logical
+                             and physical
+   ``repair_fuse``           accepted and dropped fuse entries, ``REPAIR`` and
+                             ``FUSE_ERR``, repairs hiding faults in logical space,
+                             engine access through remap and column shift
+   ``spare_defect``          forced defects in spare rows seen in physical space
+                             and through the remap
+   ``tap_run``               IDCODE and BYPASS, register access through the
+                             bridge, a run configured, started, polled and read
+                             over the TAP, diagnostic segment, refused starts
+   ``dr06_status_phase``     20 runs ending with a fail, status polled at varied
+                             TCK periods until RUN_DONE, never without RUN_FAIL
+   ``dr07_start_at_release`` APB START and a TAP launch in the first cycles after
+                             ``rst_ni`` release are refused, POST completes
+   ``dr08_trst_update``      TRST at 21 delays after Update-DR of a TAP write,
+                             the register holds the old or the new value and the
+                             bridge works afterwards
+   ``reset_midrun``          ``rst_ni`` during a run and engine traffic, a read
+                             in the first cycle after it, traffic resumed
+   ``trst_midrun``           ``trst_ni`` during a run, a TAP access straight
+                             after, the run completes unchanged
+   ``traffic_run``           runs beside engine traffic on twelve macros, engine
+                             accesses to run macros dropped during a run
+   ``random_init``           random two-state start of the design, short run
+   ``random_init_post``      random two-state start with POST
+   ``reset_small``           reduced configuration, ``rst_ni`` during the fuse
+                             load and each POST wave and during a run,
+                             ``trst_ni`` during POST
+   ========================= ===================================================
+
+Every software run in the tests is checked for its end within ``n + 32``
+cycles of the START write (plus three cycles for the interrupt) through
+``irq_o``, and then for ``STATUS``, ``EVENT``, ``RUN_FAILS``, the capture,
+``MACRO_FAIL`` and ``FAIL_CNT`` of its macros.
+
+Cover points
+------------
+
+The following must be seen in a passing suite:
+
+* every fault type on each of the three macro kinds, in logical and physical
+  space;
+* a fail in the spare column, a fail in each spare row, and a fail hidden by
+  a row remap and by a column entry;
+* the capture of the first fail and of fail ``k + 1`` for every ``k`` up to
+  the fail count, and a stop-on-fail run that completes;
+* fails of two macros on the same op, ordered by macro index;
+* every background, both address orders, a single-row range, ranges past the
+  deepest macro, a compare mask in both spaces;
+* each refusal rule with PSLVERR and with the access error bit of the TAP;
+* every fuse entry check and a fuse word with a read error;
+* POST with budget 8 and with eight waves, a failing POST, POST disabled;
+* ``rst_ni`` during the fuse load, during POST, during a run and under
+  traffic, and ``trst_ni`` during a run and during POST;
+* TRST before and after the update of a TAP write, and status captures at
+  many TCK phases around the end of a failing run.
+
+Running
+-------
+
+The runner generates every stimulus into ``build/tb`` and runs the tests in
+parallel::
+
+   python3 dv/run_tests.py --sim verilator
+   python3 dv/run_tests.py --sim sim --sim-cmd "CMD" --sim-random "OPTIONS"
+
+``CMD`` is the simulator's command template with ``{filelist}``, ``{top}``
+and ``{seed}``, and ``OPTIONS`` the random start options with ``{seed}`` and
+``{module}``, both taken from the make variables of the tool folder. Tests
+are named on the command line to run a subset. The runner prints one line a
+test and closes with ``N passed, M failed``. Under Verilator the error limit is
+raised so that a run goes on past a failed design assertion, and the runner
+then fails the test on the assertion message. ``python3
+dv/model/test_cmb_model.py`` runs the model checks.
+
+Known failures
+--------------
+
+.. table::
+
+   ============================= ===============================================
+   tests                         cause
+   ============================= ===============================================
+   every test with a software    the design assertion ``a_no_start_before_ready``
+   run                           fails at each accepted START, also after POST
+                                 with ``mem_ready_o`` high, while all results
+                                 match the model
+   ``reset_small``               the fuse box model reports a request in reset
+                                 when ``rst_ni`` falls while the request is high,
+                                 although the testbench sees the request low at
+                                 every clock edge in reset
+   ============================= ===============================================
+
+Protocol models
+---------------
+
+The transparent testing protocol is checked by two Murphi models, which
+``make model`` compiles and runs outside CI (Debian package ``rumur``). Both
+hold one two-port history macro of two words and one data bit. This is the
+smallest size at which an engine access collides with the word under test
+while another word is left alone. The macro starts with every combination of
+contents. Fields that are idle are left undefined, and a read of an
+undefined field is an error.
+
+The message model (``tt_messages.m``) has the engine, the collar with its two
+ports, the tester and the stop control as separate processes. Ops and engine
+accesses are atomic and any number of steps may pass between them. A port
+holds at most one read in flight and serves a waiting engine request before
+a tester op. Start and stop pass from the tester to the collar, and the end
+of each word (done, aborted or dropped) and the stop acknowledgement pass
+back, in order. A message that reaches a state that does not expect it is an
+error.
+
+The pipeline model (``tt_pipeline.m``) fires one rule per ``clk_i`` cycle. In
+every cycle the engine may read either word, write either word with either
+value, or leave each port idle, and the control may request a stop or start
+the tester at either word. The model contains the macro with its one-cycle
+read latency and old data on a same-cycle read and write, the op offer and
+acceptance timing, the holding register, the hit decided at issue, and the
+registered abort and stop request. It has no other bypass.
+
+.. table::
+
+   ==============  =========================================================
+   property        check
+   ==============  =========================================================
+   data            an engine read returns the last engine write issued
+                   before it (old data for a write in the same cycle)
+   no lost write   every word outside the hold window holds its last
+                   engine write
+   no ~D left      the macro holds the engine data whenever the collar is
+                   out of transparent mode, and when a remap or March start
+                   is allowed
+   window          in the hold window the macro holds ~D and the holding
+                   register D, and R2 reads ~D
+   progress        no deadlock, and a state without a word under test is
+                   reachable from every state. In the pipeline model every
+                   word ends within 16 cycles in which the port of its
+                   offered op is idle.
+   ==============  =========================================================
+
+.. table::
+
+   ===============  ========  ===========  ========
+   model            states    rules fired  run time
+   ===============  ========  ===========  ========
+   ``tt_messages``  294,180   1,381,712    1 s
+   ``tt_pipeline``  19,074    381,630      1 s
+   ===============  ========  ===========  ========
+
+The models found no fault in the protocol as specified. The rules that had to
+be decided on the way (registered abort and stop, retry two cycles after the
+write, data of a killed word discarded, run-on after a stop, the 16-slot
+bound) are in the specification. The models hold no faults, so the
+check-fail path (fail record, counts and ``TT_FAIL``) is not checked. The
+remap and the column shift are left out, and a remap change appears only as
+a reason to stop. With one macro the sweep order, ``TT_LO`` and ``TT_HI``,
+passing over macros and the TARGET pass are left out. With one data bit an
+engine write equals either D or ~D, and both cases are explored. Each model
+was also run with planted protocol bugs (a late abort, a hold window that
+ends before W2's acceptance, an abort that misses R1's cycle, a stop that
+drops a word after W1), and each was found. Their cycle-by-cycle
+counterexamples are the directed cases of the transparent tests.
