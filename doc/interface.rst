@@ -565,17 +565,23 @@ Redundancy analysis
 Every run to completion in logical space, POST waves included, feeds the
 analyzer. The macros of a run are bound to analyzer lanes in index order (the
 lowest macro of the mask to lane 0), so a run holds at most ``max_active``
-(8) macros. Stop-on-fail runs, aborted runs and physical-space runs are not
-analyzed and leave the macro's result unchanged.
+(8) macros. Stop-on-fail runs and physical-space runs are not analyzed and leave the
+macro's result unchanged. An aborted run leaves the result of its macros at
+"not analyzed".
 
 A lane keeps the fails of its macro while the run goes on. A record equal to
 a stored entry (same row and column) is merged into it, and a multi-bit flag
 is kept if either had it. A row is must-repair when it has a multi-bit fail
 or fails in two distinct columns. A column is must-repair when it has fails
-in three distinct rows. A fail in a must-repair line is absorbed. At most
+in three distinct rows. A fail in a must-repair row is absorbed, and so is a
+single-bit fail in a must-repair column. A multi-bit fail in a must-repair
+column makes its row must-repair, because the word has a second bad cell.
+Stored entries of a line that becomes must-repair are released. At most
 eight other entries are stored. A ninth distinct entry overflows the store
 and the macro is unrepairable, because a repair is never proposed from an
-incomplete fail map.
+incomplete fail map. More must-repair rows than two or more must-repair
+columns than one also make the macro unrepairable and set the overflow
+flag.
 
 When the run ends, each lane's macro is allocated spares. A fail record
 ``(r, c)`` names a failing cell. It is a cell of spare row ``k`` when row
@@ -600,6 +606,9 @@ rows and keeps the solution with the fewest new spares, the earlier one on a
 tie. The verdict is clean (no fail), repairable (the proposed state covers
 every fail) or unrepairable (no state covers them, or the store overflowed).
 The analyzer never proposes a state that leaves a recorded fail uncovered.
+The proposal is the whole repair state in the fuse word layout, with the
+fields of invalid entries zero. For a clean or unrepairable macro it equals
+the current repair state.
 
 Spare defects are recorded per macro: for each spare row the set of its bad
 columns (one column, or more than one), and for the spare column its bad
