@@ -14,3 +14,4 @@ EQUIV      ?= eqcheck
 SIM_TB     = $(SIM) sim -f {filelist} --top {top} --seed {seed}
 SIM_ELAB   = $(SIM) elab -f {filelist} --top {top}
 EQUIV_RTL  = bash tools/equiv_rtl.sh {top} {workdir} {gold} {mutant} {clocks} {resets}
+SIM_TB_RANDOM = --two-state=random:{seed} --two-state-module {module}
