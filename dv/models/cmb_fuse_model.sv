@@ -89,11 +89,16 @@ module cmb_fuse_model #(
     end
   endfunction
 
+  // sampled on the clock, because the requester clears req_i in the same
+  // instant as the reset edge
+  always @(posedge clk_i) begin
+    if (!rst_ni && req_i === 1'b1) $error("%m: fuse request while in reset");
+  end
+
   // A request is taken when req_i is high outside the acknowledge cycle. The
   // acknowledge comes latency cycles after the first cycle of the request.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if (req_i === 1'b1 && $time > 0) $error("%m: fuse request while in reset");
       ack_o   <= 1'b0;
       data_o  <= '0;
       err_o   <= 1'b0;
