@@ -1,0 +1,608 @@
+module cmb_regs #(
+    parameter cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // apb4
+    input  logic                                           psel_i,
+    input  logic                                           penable_i,
+    input  logic                                           pwrite_i,
+    input  logic                   [                 11:0] paddr_i,
+    input  logic                   [                 31:0] pwdata_i,
+    input  logic                   [                  3:0] pstrb_i,
+    // protection is ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                   [                  2:0] pprot_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                   [                 31:0] prdata_o,
+    output logic                                           pready_o,
+    output logic                                           pslverr_o,
+    // bridge
+    input  cmb_pkg::cmb_bus_req_t                          tap_req_i,
+    output logic                                           tap_ack_o,
+    output cmb_pkg::cmb_bus_rsp_t                          tap_rsp_o,
+    // straps
+    input  logic                   [cmb_pkg::BUDGET_W-1:0] post_budget_i,
+    // units
+    input  cmb_pkg::cmb_regs_in_t                          hw_i,
+    output cmb_pkg::cmb_regs_out_t                         sw_o,
+    output logic                                           irq_o,
+    // tap snapshots
+    output logic                   [cmb_pkg::STATUS_W-1:0] status_word_o,
+    output logic                   [  cmb_pkg::DIAG_W-1:0] diag_word_o
+);
+
+  import cmb_pkg::*;
+
+  localparam int unsigned NUM_MACROS = num_macros(CFG);
+  localparam int unsigned PROG_DEPTH = (CFG.prog_depth < 16) ? CFG.prog_depth : 16;
+  localparam int unsigned INDEX_W = REG_ADDR_W - 2;
+  localparam int unsigned NUM_EVENTS = 9;
+  localparam int unsigned SPAN_W = ROW_W + 1;
+  localparam int unsigned COUNT_W = $clog2(NUM_MACROS + 1);
+  localparam logic [BUDGET_W-1:0] MAX_ACTIVE = BUDGET_W'(CFG.max_active);
+  localparam logic [31:0] ID_VALUE = 32'h434D_4201;
+
+  // word index of each register
+  localparam logic [INDEX_W-1:0] IDX_ID = 10'h000;
+  localparam logic [INDEX_W-1:0] IDX_CTRL = 10'h001;
+  localparam logic [INDEX_W-1:0] IDX_RUN_CFG = 10'h002;
+  localparam logic [INDEX_W-1:0] IDX_STATUS = 10'h003;
+  localparam logic [INDEX_W-1:0] IDX_EVENT = 10'h004;
+  localparam logic [INDEX_W-1:0] IDX_IRQ_EN = 10'h005;
+  localparam logic [INDEX_W-1:0] IDX_BUDGET = 10'h006;
+  localparam logic [INDEX_W-1:0] IDX_MASK = 10'h007;
+  localparam logic [INDEX_W-1:0] IDX_SKIP = 10'h008;
+  localparam logic [INDEX_W-1:0] IDX_ADDR_LO = 10'h009;
+  localparam logic [INDEX_W-1:0] IDX_ADDR_HI = 10'h00A;
+  localparam logic [INDEX_W-1:0] IDX_CMP_MASK0 = 10'h00B;
+  localparam logic [INDEX_W-1:0] IDX_CMP_MASK1 = 10'h00C;
+  localparam logic [INDEX_W-1:0] IDX_CMP_MASK2 = 10'h00D;
+  localparam logic [INDEX_W-1:0] IDX_RUN_FAILS = 10'h00E;
+  localparam logic [INDEX_W-1:0] IDX_CAP_INFO = 10'h00F;
+  localparam logic [INDEX_W-1:0] IDX_CAP_EXP0 = 10'h010;
+  localparam logic [INDEX_W-1:0] IDX_CAP_EXP1 = 10'h011;
+  localparam logic [INDEX_W-1:0] IDX_CAP_EXP2 = 10'h012;
+  localparam logic [INDEX_W-1:0] IDX_CAP_READ0 = 10'h013;
+  localparam logic [INDEX_W-1:0] IDX_CAP_READ1 = 10'h014;
+  localparam logic [INDEX_W-1:0] IDX_CAP_READ2 = 10'h015;
+  localparam logic [INDEX_W-1:0] IDX_MACRO_FAIL = 10'h016;
+  localparam logic [INDEX_W-1:0] IDX_PROTO_ERR = 10'h017;
+  localparam logic [INDEX_W-1:0] IDX_FUSE_ERR = 10'h018;
+  localparam logic [INDEX_W-1:0] IDX_PROG0 = 10'h020;
+  localparam logic [INDEX_W-1:0] IDX_FAIL_CNT0 = 10'h040;
+  localparam logic [INDEX_W-1:0] IDX_REPAIR0 = 10'h060;
+  localparam logic [INDEX_W-1:0] IDX_ANA0 = 10'h080;
+  localparam logic [INDEX_W-1:0] IDX_PROPOSAL0 = 10'h0A0;
+  localparam logic [INDEX_W-1:0] IDX_TT_CTRL = 10'h0C0;
+  localparam logic [INDEX_W-1:0] IDX_TT_LO = 10'h0C1;
+  localparam logic [INDEX_W-1:0] IDX_TT_HI = 10'h0C2;
+  localparam logic [INDEX_W-1:0] IDX_TT_STATUS = 10'h0C3;
+  localparam logic [INDEX_W-1:0] IDX_TT_COUNT0 = 10'h0D0;
+  localparam int unsigned NUM_HIST = CFG.num_hist;
+  localparam logic [TT_WORD_W-1:0] TT_LAST = TT_WORD_W'(CFG.hist_depth - 1);
+
+  // event bits
+  localparam int unsigned EV_RUN_DONE = 0;
+  localparam int unsigned EV_RUN_FAIL = 1;
+  localparam int unsigned EV_POST_DONE = 2;
+  localparam int unsigned EV_POST_FAIL = 3;
+  localparam int unsigned EV_CMD_REJECT = 4;
+  localparam int unsigned EV_PROTO_ERR = 5;
+  localparam int unsigned EV_FUSE_ERR = 6;
+  localparam int unsigned EV_TT_FAIL = 7;
+  localparam int unsigned EV_TT_PASS = 8;
+
+  // tt_ctrl bits
+  localparam int unsigned TT_SWEEP = 0;
+  localparam int unsigned TT_TARGET = 4;
+  localparam int unsigned TT_TARGET_GO = 12;
+
+  // ctrl bits
+  localparam int unsigned CTRL_START = 0;
+  localparam int unsigned CTRL_ABORT = 1;
+  localparam int unsigned CTRL_RELEASE = 2;
+  localparam int unsigned CTRL_LOCK = 3;
+
+  // run_cfg bits
+  localparam int unsigned CFG_STOP_ON_FAIL = 0;
+  localparam int unsigned CFG_PHYS = 1;
+  localparam int unsigned CFG_BUILTIN = 2;
+
+  // register state
+  logic                        lock_q;
+  logic      [            2:0] run_cfg_q;
+  logic      [ NUM_EVENTS-1:0] event_q;
+  logic      [ NUM_EVENTS-1:0] irq_en_q;
+  logic      [   BUDGET_W-1:0] budget_q;
+  logic                        budget_load_q;
+  logic      [ NUM_MACROS-1:0] mask_q;
+  logic      [     SKIP_W-1:0] skip_q;
+  logic      [      ROW_W-1:0] addr_lo_q;
+  logic      [      ROW_W-1:0] addr_hi_q;
+  logic      [ MAX_PWIDTH-1:0] cmp_mask_q;
+  logic      [ NUM_MACROS-1:0] proto_err_q;
+  logic                        start_q;
+  logic                        start_pend_q;
+  logic                        abort_q;
+  logic                        release_q;
+  logic                        prog_we_q;
+  logic      [            3:0] prog_idx_q;
+  cmb_elem_t                   prog_wdata_q;
+  logic                        apb_ready_q;
+  logic                        tap_ack_q;
+  logic                        rsp_err_q;
+  logic      [           31:0] rsp_rdata_q;
+  logic      [   STATUS_W-1:0] status_word_q;
+  logic                        tt_sweep_q;
+  logic      [MACRO_IDX_W-1:0] tt_target_q;
+  logic                        tt_target_go_q;
+  logic      [  TT_WORD_W-1:0] tt_lo_q;
+  logic      [  TT_WORD_W-1:0] tt_hi_q;
+
+  // apb request
+  // The request is taken in the setup phase, so that the decode starts from flops and not
+  // from the APB ports. It is still served in the first access cycle.
+  logic                        apb_take;
+  logic                        apb_req_q;
+  logic                        apb_write_q;
+  logic      [    INDEX_W-1:0] apb_index_q;
+  logic      [           31:0] apb_wdata_q;
+  logic                        apb_strb_ok_q;
+
+  assign apb_take = psel_i & ~apb_req_q & ~apb_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) apb_req_q <= 1'b0;
+    else apb_req_q <= apb_take;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (apb_take) begin
+      apb_write_q   <= pwrite_i;
+      apb_index_q   <= paddr_i[REG_ADDR_W-1:2];
+      apb_wdata_q   <= pwdata_i;
+      apb_strb_ok_q <= pstrb_i == 4'hF;
+    end
+  end
+
+  // access select, apb first
+  logic               apb_access;
+  logic               tap_access;
+  logic               acc_valid;
+  logic               acc_write;
+  logic [INDEX_W-1:0] acc_index;
+  logic [       31:0] acc_wdata;
+  logic               acc_strb_ok;
+
+  assign apb_access  = apb_req_q;
+  assign tap_access  = tap_req_i.valid & ~tap_ack_q & ~apb_access;
+  assign acc_valid   = apb_access | tap_access;
+  assign acc_write   = apb_access ? apb_write_q : tap_req_i.write;
+  assign acc_index   = apb_access ? apb_index_q : tap_req_i.addr[REG_ADDR_W-1:2];
+  assign acc_wdata   = apb_access ? apb_wdata_q : tap_req_i.wdata;
+  assign acc_strb_ok = ~apb_access | apb_strb_ok_q;
+
+  // unit state seen by the rules
+  logic run_active;
+  logic post_active;
+  logic prog_open;
+
+  assign run_active  = hw_i.run_busy | start_pend_q;
+  assign post_active = hw_i.post_busy | hw_i.fuse_busy;
+  assign prog_open   = ~run_active & ~post_active & (hw_i.mem_ready | hw_i.wait_release);
+
+  // effective last row of a software run
+  logic [SPAN_W-1:0] span;
+  logic [SPAN_W-1:0] span_last;
+  logic [ ROW_W-1:0] eff_hi;
+
+  always_comb begin
+    span = '0;
+    for (int unsigned i = 0; i < NUM_MACROS; i++) begin
+      if (mask_q[i] && SPAN_W'(macro_depth(CFG, i)) > span) span = SPAN_W'(macro_depth(CFG, i));
+    end
+    if (run_cfg_q[CFG_PHYS]) span = span + SPAN_W'(2);
+    span_last = span - SPAN_W'(1);
+    eff_hi = ({1'b0, addr_hi_q} < span_last) ? addr_hi_q : span_last[ROW_W-1:0];
+  end
+
+  // macros named by a mask write
+  logic [COUNT_W-1:0] mask_count;
+
+  always_comb begin
+    mask_count = '0;
+    for (int unsigned i = 0; i < NUM_MACROS; i++) mask_count = mask_count + COUNT_W'(acc_wdata[i]);
+  end
+
+  // decode
+  logic        mapped;
+  logic        writable;
+  logic        rule_refuse;
+  logic [31:0] read_word;
+  logic        refuse;
+  logic        wr_ok;
+  logic [ 3:0] prog_index;
+  logic [ 4:0] macro_index;
+
+  assign prog_index  = acc_index[3:0];
+  assign macro_index = acc_index[4:0];
+
+  always_comb begin
+    mapped = 1'b1;
+    writable = 1'b0;
+    rule_refuse = 1'b0;
+    read_word = '0;
+
+    unique case (acc_index)
+      IDX_ID: read_word = ID_VALUE;
+      IDX_CTRL: begin
+        writable = 1'b1;
+        read_word[CTRL_LOCK] = lock_q;
+        rule_refuse = acc_wdata[CTRL_START] &
+            (run_active | post_active | ~hw_i.start_ok | ~|mask_q | (addr_lo_q > eff_hi));
+      end
+      IDX_RUN_CFG: begin
+        writable = 1'b1;
+        read_word[2:0] = run_cfg_q;
+        rule_refuse = run_active;
+      end
+      IDX_STATUS: begin
+        read_word[0] = run_active;
+        read_word[1] = post_active;
+        read_word[2] = hw_i.mem_ready;
+        read_word[3] = hw_i.run_fail;
+        read_word[4] = hw_i.run_stopped;
+        read_word[5] = hw_i.run_aborted;
+        read_word[6] = hw_i.post_fail;
+        read_word[7] = hw_i.fuse_busy;
+        read_word[8] = hw_i.capture.valid;
+        read_word[9] = hw_i.wait_release;
+      end
+      IDX_EVENT: begin
+        writable = 1'b1;
+        read_word[NUM_EVENTS-1:0] = event_q;
+      end
+      IDX_IRQ_EN: begin
+        writable = 1'b1;
+        read_word[NUM_EVENTS-1:0] = irq_en_q;
+      end
+      IDX_BUDGET: begin
+        writable = 1'b1;
+        read_word[BUDGET_W-1:0] = budget_q;
+        rule_refuse = (acc_wdata[BUDGET_W-1:0] == '0) | (acc_wdata[BUDGET_W-1:0] > MAX_ACTIVE);
+      end
+      IDX_MASK: begin
+        writable = 1'b1;
+        read_word[NUM_MACROS-1:0] = mask_q;
+        rule_refuse = run_active | (32'(mask_count) > CFG.max_active);
+      end
+      IDX_SKIP: begin
+        writable = 1'b1;
+        read_word[SKIP_W-1:0] = skip_q;
+        rule_refuse = run_active;
+      end
+      IDX_ADDR_LO: begin
+        writable = 1'b1;
+        read_word[ROW_W-1:0] = addr_lo_q;
+        rule_refuse = run_active;
+      end
+      IDX_ADDR_HI: begin
+        writable = 1'b1;
+        read_word[ROW_W-1:0] = addr_hi_q;
+        rule_refuse = run_active;
+      end
+      IDX_CMP_MASK0: begin
+        writable = 1'b1;
+        read_word = cmp_mask_q[31:0];
+        rule_refuse = run_active;
+      end
+      IDX_CMP_MASK1: begin
+        writable = 1'b1;
+        read_word = cmp_mask_q[63:32];
+        rule_refuse = run_active;
+      end
+      IDX_CMP_MASK2: begin
+        writable = 1'b1;
+        read_word[MAX_PWIDTH-65:0] = cmp_mask_q[MAX_PWIDTH-1:64];
+        rule_refuse = run_active;
+      end
+      IDX_RUN_FAILS: read_word[RUN_FAIL_CNT_W-1:0] = hw_i.run_fails;
+      IDX_CAP_INFO: begin
+        read_word[4:0] = hw_i.capture.macro;
+        read_word[8:5] = hw_i.capture.elem;
+        read_word[10:9] = hw_i.capture.opi;
+        read_word[23:12] = hw_i.capture.addr;
+        read_word[31] = hw_i.capture.valid;
+      end
+      IDX_CAP_EXP0: read_word = hw_i.capture.expected[31:0];
+      IDX_CAP_EXP1: read_word = hw_i.capture.expected[63:32];
+      IDX_CAP_EXP2: read_word[MAX_PWIDTH-65:0] = hw_i.capture.expected[MAX_PWIDTH-1:64];
+      IDX_CAP_READ0: read_word = hw_i.capture.read[31:0];
+      IDX_CAP_READ1: read_word = hw_i.capture.read[63:32];
+      IDX_CAP_READ2: read_word[MAX_PWIDTH-65:0] = hw_i.capture.read[MAX_PWIDTH-1:64];
+      IDX_MACRO_FAIL: read_word[NUM_MACROS-1:0] = hw_i.macro_fail[NUM_MACROS-1:0];
+      IDX_PROTO_ERR: begin
+        writable = 1'b1;
+        read_word[NUM_MACROS-1:0] = proto_err_q;
+      end
+      IDX_FUSE_ERR: read_word[NUM_MACROS-1:0] = hw_i.fuse_err[NUM_MACROS-1:0];
+      IDX_TT_CTRL: begin
+        writable = 1'b1;
+        read_word[TT_SWEEP] = tt_sweep_q;
+        read_word[TT_TARGET+:MACRO_IDX_W] = tt_target_q;
+      end
+      IDX_TT_LO: begin
+        writable = 1'b1;
+        read_word[TT_WORD_W-1:0] = tt_lo_q;
+        rule_refuse = acc_wdata[TT_WORD_W-1:0] > tt_hi_q;
+      end
+      IDX_TT_HI: begin
+        writable = 1'b1;
+        read_word[TT_WORD_W-1:0] = tt_hi_q;
+        rule_refuse = (acc_wdata[TT_WORD_W-1:0] < tt_lo_q) | (32'(acc_wdata[TT_WORD_W-1:0]) >= CFG.hist_depth);
+      end
+      IDX_TT_STATUS: begin
+        read_word[0] = hw_i.tt_active;
+        read_word[8:4] = hw_i.tt_macro;
+        read_word[26:16] = hw_i.tt_word;
+      end
+      default: begin
+        if (acc_index[INDEX_W-1:4] == IDX_PROG0[INDEX_W-1:4] && 32'(prog_index) < PROG_DEPTH) begin
+          writable = 1'b1;
+          rule_refuse = ~prog_open;
+          if (prog_we_q && prog_idx_q == prog_index) begin
+            read_word[ELEM_WORD_W-1:0] = prog_wdata_q;
+          end else begin
+            read_word[ELEM_WORD_W-1:0] = hw_i.prog[prog_index];
+          end
+        end else if (acc_index[INDEX_W-1:5] == IDX_FAIL_CNT0[INDEX_W-1:5] &&
+                     32'(macro_index) < NUM_MACROS) begin
+          read_word[FAIL_CNT_W-1:0] = hw_i.fail_cnt[macro_index];
+        end else if (acc_index[INDEX_W-1:5] == IDX_REPAIR0[INDEX_W-1:5] &&
+                     32'(macro_index) < NUM_MACROS) begin
+          read_word = hw_i.remap[macro_index];
+        end else if (acc_index[INDEX_W-1:5] == IDX_ANA0[INDEX_W-1:5] &&
+                     32'(macro_index) < NUM_MACROS) begin
+          read_word[$bits(cmb_ana_t)-1:0] = hw_i.ana[macro_index];
+        end else if (acc_index[INDEX_W-1:5] == IDX_PROPOSAL0[INDEX_W-1:5] &&
+                     32'(macro_index) < NUM_MACROS) begin
+          read_word = hw_i.proposal[macro_index];
+        end else if (acc_index[INDEX_W-1:4] == IDX_TT_COUNT0[INDEX_W-1:4] &&
+                     32'(prog_index) < NUM_HIST) begin
+          read_word[15:0]  = hw_i.tt_passes[prog_index];
+          read_word[23:16] = hw_i.tt_skips[prog_index];
+          read_word[31:24] = hw_i.tt_fails[prog_index];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  assign refuse = acc_valid & (~mapped | (acc_write & (~writable | ~acc_strb_ok | rule_refuse)));
+  assign wr_ok  = acc_valid & acc_write & ~refuse;
+
+  // events
+  logic [NUM_EVENTS-1:0] event_set;
+  logic [NUM_EVENTS-1:0] event_clear;
+  logic [NUM_EVENTS-1:0] event_d;
+
+  always_comb begin
+    event_set = '0;
+    event_set[EV_RUN_DONE] = hw_i.run_done_evt;
+    event_set[EV_RUN_FAIL] = hw_i.run_done_evt & hw_i.run_fail;
+    event_set[EV_POST_DONE] = hw_i.post_done_evt;
+    event_set[EV_POST_FAIL] = hw_i.post_done_evt & hw_i.post_fail;
+    event_set[EV_CMD_REJECT] = refuse;
+    event_set[EV_PROTO_ERR] = |hw_i.proto_err_evt[NUM_MACROS-1:0];
+    event_set[EV_FUSE_ERR] = hw_i.fuse_err_evt;
+    event_set[EV_TT_FAIL] = hw_i.tt_fail_evt;
+    event_set[EV_TT_PASS] = hw_i.tt_pass_evt;
+    event_clear = (wr_ok && acc_index == IDX_EVENT) ? acc_wdata[NUM_EVENTS-1:0] : '0;
+    event_d = (event_q & ~event_clear) | event_set;
+  end
+
+  // registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      run_cfg_q <= '0;
+      event_q <= '0;
+      irq_en_q <= '0;
+      budget_q <= MAX_ACTIVE;
+      budget_load_q <= 1'b1;
+      mask_q <= '0;
+      skip_q <= '0;
+      addr_lo_q <= '0;
+      addr_hi_q <= '1;
+      cmp_mask_q <= '0;
+      proto_err_q <= '0;
+      tt_sweep_q <= 1'b0;
+      tt_target_q <= '0;
+      tt_lo_q <= '0;
+      tt_hi_q <= TT_LAST;
+    end else begin
+      event_q <= event_d;
+      proto_err_q <= proto_err_q | hw_i.proto_err_evt[NUM_MACROS-1:0];
+      budget_load_q <= 1'b0;
+
+      // a software write in the first cycle wins over the strap
+      if (budget_load_q) begin
+        if (post_budget_i == '0 || post_budget_i > MAX_ACTIVE) budget_q <= MAX_ACTIVE;
+        else budget_q <= post_budget_i;
+      end
+
+      if (wr_ok) begin
+        unique case (acc_index)
+          IDX_CTRL: lock_q <= acc_wdata[CTRL_LOCK];
+          IDX_RUN_CFG: run_cfg_q <= acc_wdata[2:0];
+          IDX_IRQ_EN: irq_en_q <= acc_wdata[NUM_EVENTS-1:0];
+          IDX_BUDGET: budget_q <= acc_wdata[BUDGET_W-1:0];
+          IDX_MASK: mask_q <= acc_wdata[NUM_MACROS-1:0];
+          IDX_SKIP: skip_q <= acc_wdata[SKIP_W-1:0];
+          IDX_ADDR_LO: addr_lo_q <= acc_wdata[ROW_W-1:0];
+          IDX_ADDR_HI: addr_hi_q <= acc_wdata[ROW_W-1:0];
+          IDX_CMP_MASK0: cmp_mask_q[31:0] <= acc_wdata;
+          IDX_CMP_MASK1: cmp_mask_q[63:32] <= acc_wdata;
+          IDX_CMP_MASK2: cmp_mask_q[MAX_PWIDTH-1:64] <= acc_wdata[MAX_PWIDTH-65:0];
+          IDX_TT_CTRL: begin
+            tt_sweep_q  <= acc_wdata[TT_SWEEP];
+            tt_target_q <= acc_wdata[TT_TARGET+:MACRO_IDX_W];
+          end
+          IDX_TT_LO: tt_lo_q <= acc_wdata[TT_WORD_W-1:0];
+          IDX_TT_HI: tt_hi_q <= acc_wdata[TT_WORD_W-1:0];
+          IDX_PROTO_ERR: begin
+            proto_err_q <= (proto_err_q & ~acc_wdata[NUM_MACROS-1:0]) |
+                hw_i.proto_err_evt[NUM_MACROS-1:0];
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // commands
+  logic ctrl_write;
+  logic prog_write;
+
+  assign ctrl_write = wr_ok & (acc_index == IDX_CTRL);
+  assign prog_write = wr_ok & (acc_index[INDEX_W-1:4] == IDX_PROG0[INDEX_W-1:4]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      start_pend_q <= 1'b0;
+      abort_q <= 1'b0;
+      release_q <= 1'b0;
+      prog_we_q <= 1'b0;
+      tt_target_go_q <= 1'b0;
+    end else begin
+      start_q <= ctrl_write & acc_wdata[CTRL_START];
+      abort_q <= ctrl_write & acc_wdata[CTRL_ABORT];
+      release_q <= ctrl_write & acc_wdata[CTRL_RELEASE];
+      prog_we_q <= prog_write;
+      tt_target_go_q <= wr_ok & (acc_index == IDX_TT_CTRL) & acc_wdata[TT_TARGET_GO];
+
+      // run_busy is held here from the accepted start until the unit shows it
+      if (ctrl_write && acc_wdata[CTRL_START]) start_pend_q <= 1'b1;
+      else if (hw_i.run_busy || hw_i.run_done_evt) start_pend_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prog_write) begin
+      prog_idx_q   <= prog_index;
+      prog_wdata_q <= acc_wdata[ELEM_WORD_W-1:0];
+    end
+  end
+
+  // responses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apb_ready_q <= 1'b0;
+      tap_ack_q   <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      apb_ready_q <= apb_access;
+      tap_ack_q   <= tap_access;
+      if (acc_valid) begin
+        rsp_err_q   <= refuse;
+        rsp_rdata_q <= (acc_write || refuse) ? '0 : read_word;
+      end
+    end
+  end
+
+  assign pready_o = apb_ready_q;
+  assign pslverr_o = apb_ready_q & rsp_err_q;
+  assign prdata_o = rsp_rdata_q;
+  assign tap_ack_o = tap_ack_q;
+  assign tap_rsp_o.err = rsp_err_q;
+  assign tap_rsp_o.rdata = rsp_rdata_q;
+
+  // unit outputs
+  always_comb begin
+    sw_o = '0;
+    sw_o.start = start_q;
+    sw_o.run.mask[NUM_MACROS-1:0] = mask_q;
+    sw_o.run.builtin = run_cfg_q[CFG_BUILTIN];
+    sw_o.run.stop_on_fail = run_cfg_q[CFG_STOP_ON_FAIL];
+    sw_o.run.phys = run_cfg_q[CFG_PHYS];
+    sw_o.run.software = 1'b1;
+    sw_o.run.addr_lo = addr_lo_q;
+    sw_o.run.addr_hi = eff_hi;
+    sw_o.run.skip = skip_q;
+    sw_o.cmp_mask = cmp_mask_q;
+    sw_o.abort_run = abort_q;
+    sw_o.release_mem = release_q;
+    sw_o.lock = lock_q;
+    sw_o.budget = budget_q;
+    sw_o.prog_we = prog_we_q;
+    sw_o.prog_idx = prog_idx_q;
+    sw_o.prog_wdata = prog_wdata_q;
+    sw_o.tt_sweep = tt_sweep_q;
+    sw_o.tt_target = tt_target_q;
+    sw_o.tt_target_go = tt_target_go_q;
+    sw_o.tt_lo = tt_lo_q;
+    sw_o.tt_hi = tt_hi_q;
+  end
+
+  assign irq_o = |(event_q & irq_en_q);
+
+  // tap snapshots, registered from one cycle so run_done and run_fail stay paired
+  logic [STATUS_W-1:0] status_word_d;
+
+  always_comb begin
+    status_word_d = '0;
+    status_word_d[3] = run_active;
+    status_word_d[4] = event_d[EV_RUN_DONE];
+    status_word_d[5] = hw_i.run_fail;
+    status_word_d[6] = post_active;
+    status_word_d[7] = hw_i.mem_ready;
+    status_word_d[8] = hw_i.post_fail;
+    status_word_d[9] = hw_i.capture.valid;
+    status_word_d[10] = hw_i.run_stopped;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) status_word_q <= '0;
+    else status_word_q <= status_word_d;
+  end
+
+  assign status_word_o = status_word_q;
+  assign diag_word_o   = {hw_i.capture, hw_i.run_fails};
+
+`ifndef SYNTHESIS
+  // disable iff reads the reset as a synchronous input
+  // verilator lint_off SYNCASYNCNET
+  // apb
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> psel_i && penable_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> $past(psel_i && penable_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penable_i |-> psel_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_req_q |-> psel_i && penable_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   psel_i && penable_i && !pready_o |=> psel_i && penable_i &&
+                   $stable(
+      {pwrite_i, paddr_i, pwdata_i, pstrb_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pready_o && (pwrite_i || pslverr_o) |-> prdata_o == '0);
+
+  // bridge
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tap_ack_o |-> tap_req_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tap_ack_o |=> !tap_ack_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tap_req_i.valid && !tap_ack_o |=> tap_req_i.valid && $stable(
+      tap_req_i
+  ));
+
+  // one access a cycle, start only from an accepted write
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_access && tap_access));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.start |-> $past(wr_ok));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(event_q & irq_en_q));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
