@@ -35,6 +35,8 @@ module cmb_collar_1p #(
   logic                    spare_sel;
   logic [    1:0][WIDTH:0] spare_rows;
 
+  // no transparent testing on one-port macros
+  /* verilator lint_off PINCONNECTEMPTY */
   cmb_collar_core #(
       .CFG  (CFG),
       .DEPTH(DEPTH),
@@ -67,8 +69,18 @@ module cmb_collar_1p #(
       .cap_o       (cap_o),
       .fail_flag_o (fail_flag_o),
       .fail_cnt_o  (fail_cnt_o),
-      .proto_err_o (proto_err_o)
+      .proto_err_o (proto_err_o),
+      .tt_start_i  (1'b0),
+      .tt_addr_i   ('0),
+      .tt_last_i   ('0),
+      .tt_stop_i   (1'b0),
+      .tt_idle_o   (),
+      .tt_done_o   (),
+      .tt_skip_o   (),
+      .tt_fail_o   (),
+      .tt_rec_o    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   cmb_spare_rows #(
       .WIDTH(WIDTH)

@@ -5,7 +5,8 @@ module cmb_collar_2p #(
     parameter type eng_rd_req_t = logic,
     parameter type eng_wr_req_t = logic,
     parameter type mem_rd_req_t = logic,
-    parameter type mem_wr_req_t = logic
+    parameter type mem_wr_req_t = logic,
+    localparam int unsigned AW = cmb_pkg::addr_width(DEPTH)
 ) (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -25,10 +26,17 @@ module cmb_collar_2p #(
     output cmb_pkg::cmb_cap_data_t                           cap_o,
     output logic                                             fail_flag_o,
     output logic                   [cmb_pkg::FAIL_CNT_W-1:0] fail_cnt_o,
-    output logic                                             proto_err_o
+    output logic                                             proto_err_o,
+    input  logic                                             tt_start_i,
+    input  logic                   [                 AW-1:0] tt_addr_i,
+    input  logic                   [                 AW-1:0] tt_last_i,
+    input  logic                                             tt_stop_i,
+    output logic                                             tt_idle_o,
+    output logic                                             tt_done_o,
+    output logic                                             tt_skip_o,
+    output logic                                             tt_fail_o,
+    output cmb_pkg::cmb_fail_rec_t                           tt_rec_o
 );
-
-  localparam int unsigned AW = cmb_pkg::addr_width(DEPTH);
 
   logic                    mem_re;
   logic [ AW-1:0]          mem_raddr;
@@ -40,9 +48,10 @@ module cmb_collar_2p #(
   logic [    1:0][WIDTH:0] spare_rows;
 
   cmb_collar_core #(
-      .CFG  (CFG),
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .CFG        (CFG),
+      .DEPTH      (DEPTH),
+      .WIDTH      (WIDTH),
+      .TRANSPARENT(1'b1)
   ) u_core (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -71,7 +80,16 @@ module cmb_collar_2p #(
       .cap_o       (cap_o),
       .fail_flag_o (fail_flag_o),
       .fail_cnt_o  (fail_cnt_o),
-      .proto_err_o (proto_err_o)
+      .proto_err_o (proto_err_o),
+      .tt_start_i  (tt_start_i),
+      .tt_addr_i   (tt_addr_i),
+      .tt_last_i   (tt_last_i),
+      .tt_stop_i   (tt_stop_i),
+      .tt_idle_o   (tt_idle_o),
+      .tt_done_o   (tt_done_o),
+      .tt_skip_o   (tt_skip_o),
+      .tt_fail_o   (tt_fail_o),
+      .tt_rec_o    (tt_rec_o)
   );
 
   cmb_spare_rows #(

@@ -5,6 +5,7 @@ module cmb_collar_core #(
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned DEPTH = 2048,
     parameter int unsigned WIDTH = 72,
+    parameter bit TRANSPARENT = 1'b0,
     localparam int unsigned AW = cmb_pkg::addr_width(DEPTH)
 ) (
     input  logic                                                      clk_i,
@@ -34,7 +35,16 @@ module cmb_collar_core #(
     output cmb_pkg::cmb_cap_data_t                                    cap_o,
     output logic                                                      fail_flag_o,
     output logic                   [cmb_pkg::FAIL_CNT_W-1:0]          fail_cnt_o,
-    output logic                                                      proto_err_o
+    output logic                                                      proto_err_o,
+    input  logic                                                      tt_start_i,
+    input  logic                   [                 AW-1:0]          tt_addr_i,
+    input  logic                   [                 AW-1:0]          tt_last_i,
+    input  logic                                                      tt_stop_i,
+    output logic                                                      tt_idle_o,
+    output logic                                                      tt_done_o,
+    output logic                                                      tt_skip_o,
+    output logic                                                      tt_fail_o,
+    output cmb_pkg::cmb_fail_rec_t                                    tt_rec_o
 );
 
   import cmb_pkg::*;
@@ -100,10 +110,12 @@ module cmb_collar_core #(
   logic test_rd;
   logic test_wr;
   logic test_phys;
+  logic transp;
 
   assign test_rd   = !eng_owns && op_valid_q && !op_q.write;
   assign test_wr   = !eng_owns && op_valid_q && op_q.write;
   assign test_phys = !eng_owns && op_q.phys;
+  assign transp    = TRANSPARENT && (mode_i == MODE_TRANSP);
 
   // test pattern
   logic [WIDTH:0] pattern;
@@ -114,24 +126,89 @@ module cmb_collar_core #(
     end
   end
 
+  // transparent word engine
+  logic             tt_rd_offer;
+  logic             tt_wr_offer;
+  logic [   AW-1:0] tt_addr;
+  logic [WIDTH-1:0] tt_wdata;
+  logic             hold_hit;
+  logic [WIDTH-1:0] hold_data;
+  logic [WIDTH-1:0] rd_logical;
+
+  if (TRANSPARENT) begin : g_tt
+    cmb_tt_word #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_tt (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .active_i   (transp),
+        .start_i    (tt_start_i && transp),
+        .addr_i     (tt_addr_i),
+        .last_i     (tt_last_i),
+        .stop_i     (tt_stop_i),
+        .eng_re_i   (eng_re_i),
+        .eng_raddr_i(eng_raddr_i),
+        .eng_we_i   (eng_we_i),
+        .eng_waddr_i(eng_waddr_i),
+        .rd_offer_o (tt_rd_offer),
+        .wr_offer_o (tt_wr_offer),
+        .addr_o     (tt_addr),
+        .wdata_o    (tt_wdata),
+        .rdata_i    (rd_logical),
+        .col_valid_i(remap_i.col_valid),
+        .col_i      (remap_i.col),
+        .hold_hit_o (hold_hit),
+        .hold_o     (hold_data),
+        .idle_o     (tt_idle_o),
+        .done_o     (tt_done_o),
+        .skip_o     (tt_skip_o),
+        .fail_o     (tt_fail_o),
+        .rec_o      (tt_rec_o)
+    );
+  end else begin : g_no_tt
+    logic unused_tt;
+    assign unused_tt   = ^{tt_start_i, tt_addr_i, tt_last_i, tt_stop_i};
+    assign tt_rd_offer = 1'b0;
+    assign tt_wr_offer = 1'b0;
+    assign tt_addr     = '0;
+    assign tt_wdata    = '0;
+    assign hold_hit    = 1'b0;
+    assign hold_data   = '0;
+    assign tt_idle_o   = 1'b1;
+    assign tt_done_o   = 1'b0;
+    assign tt_skip_o   = 1'b0;
+    assign tt_fail_o   = 1'b0;
+    assign tt_rec_o    = '0;
+  end
+
   // port mux
-  logic [AW-1:0]    rd_row;
-  logic [AW-1:0]    wr_row;
+  // the engine's enables steer the row select directly, so the engine row
+  // passes one 2:1 level; the test side is settled from registers and the mode
+  logic             rd_eng_sel;
+  logic             wr_eng_sel;
+  logic [   AW-1:0] test_row;
+  logic [WIDTH-1:0] test_wr_logical;
+  logic [   AW-1:0] rd_row;
+  logic [   AW-1:0] wr_row;
   logic [WIDTH-1:0] wr_logical;
+
+  assign rd_eng_sel      = eng_owns && (eng_re_i || !transp);
+  assign wr_eng_sel      = eng_owns && (eng_we_i || !transp);
+  assign test_row        = transp ? tt_addr : op_q.addr[AW-1:0];
+  assign test_wr_logical = transp ? tt_wdata : pattern[WIDTH-1:0];
+
+  assign rd_row          = rd_eng_sel ? eng_raddr_i : test_row;
+  assign wr_row          = wr_eng_sel ? eng_waddr_i : test_row;
+  assign wr_logical      = wr_eng_sel ? eng_wdata_i : test_wr_logical;
 
   always_comb begin
     if (eng_owns) begin
-      mem_re_o   = eng_re_i;
-      rd_row     = eng_raddr_i;
-      mem_we_o   = eng_we_i;
-      wr_row     = eng_waddr_i;
-      wr_logical = eng_wdata_i;
+      mem_re_o = eng_re_i || tt_rd_offer;
+      mem_we_o = eng_we_i || tt_wr_offer;
     end else begin
-      mem_re_o   = test_rd && !op_q.spare;
-      rd_row     = op_q.addr[AW-1:0];
-      mem_we_o   = test_wr && !op_q.spare;
-      wr_row     = op_q.addr[AW-1:0];
-      wr_logical = pattern[WIDTH-1:0];
+      mem_re_o = test_rd && !op_q.spare;
+      mem_we_o = test_wr && !op_q.spare;
     end
   end
 
@@ -143,7 +220,6 @@ module cmb_collar_core #(
   logic [  WIDTH:0] wr_shifted;
   logic [WIDTH-1:0] rd_shift_q;
   logic [  WIDTH:0] rd_physical;
-  logic [WIDTH-1:0] rd_logical;
 
   cmb_steer #(
       .WIDTH(WIDTH)
@@ -161,16 +237,38 @@ module cmb_collar_core #(
   assign mem_wdata_o = test_phys ? pattern : wr_shifted;
 
   // spare row write
-  logic wr_hit0;
-  logic wr_hit1;
-  logic wr_remapped;
+  // rows are compared on both sides of the port mux and each spare row gets
+  // its own enable, so the engine's write enable does not steer an address
+  // ahead of the comparators
+  logic test_hit0;
+  logic test_hit1;
+  logic eng_wr_hit0;
+  logic eng_wr_hit1;
+  logic tt_wr_take;
+  logic spare_wr0;
+  logic spare_wr1;
 
-  assign wr_hit0     = remap_hit(remap_i.row0_valid, remap_i.row0, wr_row);
-  assign wr_hit1     = remap_hit(remap_i.row1_valid, remap_i.row1, wr_row);
-  assign wr_remapped = (eng_owns ? eng_we_i : (test_wr && !op_q.phys)) && (wr_hit0 || wr_hit1);
+  assign test_hit0   = remap_hit(remap_i.row0_valid, remap_i.row0, test_row);
+  assign test_hit1   = remap_hit(remap_i.row1_valid, remap_i.row1, test_row);
+  assign eng_wr_hit0 = remap_hit(remap_i.row0_valid, remap_i.row0, eng_waddr_i);
+  assign eng_wr_hit1 = remap_hit(remap_i.row1_valid, remap_i.row1, eng_waddr_i);
+  assign tt_wr_take  = tt_wr_offer && !eng_we_i;
 
-  assign spare_we_o  = wr_remapped || (test_wr && op_q.spare);
-  assign spare_sel_o = test_phys ? op_q.spare_idx : !wr_hit0;
+  always_comb begin
+    if (eng_owns) begin
+      spare_wr0 = (eng_we_i && eng_wr_hit0) || (tt_wr_take && test_hit0);
+      spare_wr1 = (eng_we_i && eng_wr_hit1) || (tt_wr_take && test_hit1);
+    end else if (op_q.phys) begin
+      spare_wr0 = test_wr && op_q.spare && !op_q.spare_idx;
+      spare_wr1 = test_wr && op_q.spare && op_q.spare_idx;
+    end else begin
+      spare_wr0 = test_wr && test_hit0;
+      spare_wr1 = test_wr && test_hit1;
+    end
+  end
+
+  assign spare_we_o  = spare_wr0 || spare_wr1;
+  assign spare_sel_o = spare_wr1;
 
   // read issue
   logic rd_hit0;
@@ -178,8 +276,12 @@ module cmb_collar_core #(
   logic rd_use_spare;
   logic rd_spare_idx;
 
-  assign rd_hit0      = remap_hit(remap_i.row0_valid, remap_i.row0, rd_row);
-  assign rd_hit1      = remap_hit(remap_i.row1_valid, remap_i.row1, rd_row);
+  assign rd_hit0 = rd_eng_sel ? remap_hit(
+      remap_i.row0_valid, remap_i.row0, eng_raddr_i
+  ) : test_hit0;
+  assign rd_hit1 = rd_eng_sel ? remap_hit(
+      remap_i.row1_valid, remap_i.row1, eng_raddr_i
+  ) : test_hit1;
   assign rd_use_spare = test_phys ? op_q.spare : (rd_hit0 || rd_hit1);
   assign rd_spare_idx = test_phys ? op_q.spare_idx : !rd_hit0;
 
@@ -226,7 +328,7 @@ module cmb_collar_core #(
 
   // read return
   assign rd_physical = use_spare_q ? spare_data_q : mem_rdata_i;
-  assign eng_rdata_o = eng_zero_q ? '0 : rd_logical;
+  assign eng_rdata_o = hold_hit ? hold_data : (eng_zero_q ? '0 : rd_logical);
 
   // dropped engine accesses
   logic proto_err_q;
@@ -273,11 +375,18 @@ module cmb_collar_core #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     remap_i.row0_valid && remap_i.row1_valid |-> remap_i.row0 != remap_i.row1);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({rd_hit0, rd_hit1}));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({wr_hit0, wr_hit1}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({spare_wr0, spare_wr1}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({eng_wr_hit0, eng_wr_hit1}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0({test_hit0, test_hit1}));
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.valid |-> $past(
       op_i.valid && !op_i.write && op_in_range, REC_LAT
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) test_rd |-> ##(REC_LAT-1) rec_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_owns && eng_re_i |-> mem_re_o && mem_raddr_o == eng_raddr_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    eng_owns && eng_we_i |-> mem_we_o && mem_waddr_o == eng_waddr_i && wr_logical == eng_wdata_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !transp |-> !tt_rd_offer && !tt_wr_offer);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !remap_i.col_valid || int'(remap_i.col) <= int'(WIDTH));
 `endif
 

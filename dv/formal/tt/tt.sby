@@ -1,0 +1,41 @@
+[tasks]
+safety
+bound_clean
+bound_aborts
+cover
+cover_clean
+
+[options]
+safety: mode prove
+bound_clean: mode prove
+bound_aborts: mode prove
+cover: mode cover
+cover: depth 60
+cover_clean: mode cover
+cover_clean: depth 24
+
+[engines]
+safety: abc pdr
+bound_clean: abc pdr
+bound_aborts: abc pdr
+cover: smtbmc bitwuzla
+cover_clean: smtbmc bitwuzla
+
+[script]
+# SYNTHESIS keeps the RTL's concurrent assertions out, because read_slang drops them without a word
+safety: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=0 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
+bound_clean: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=2 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
+bound_aborts: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=1 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
+cover: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=1 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
+cover_clean: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=2 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
+prep -top fv_tt
+
+[files]
+../../../rtl/cmb_pkg.sv
+../../../rtl/cmb_spare_rows.sv
+../../../rtl/cmb_steer.sv
+../../../rtl/cmb_check.sv
+../../../rtl/cmb_tt_word.sv
+../../../rtl/cmb_collar_core.sv
+../../../rtl/cmb_collar_2p.sv
+fv_tt.sv
