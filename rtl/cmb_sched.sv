@@ -20,6 +20,7 @@ module cmb_sched #(
     input logic march_done_i,
     input logic march_fail_i,
     input logic march_software_i,
+    input logic ana_busy_i,
     output logic post_busy_o,
     output logic post_fail_o,
     output logic post_done_evt_o,
@@ -86,6 +87,10 @@ module cmb_sched #(
 
   logic issue;
   logic sw_take;
+  logic sw_launch;
+  logic sw_pending_q;
+  logic abort_req;
+  logic abort_hold_q;
   logic march_start_q;
   cmb_run_req_t march_run_q;
   logic [MAX_PWIDTH-1:0] march_cmp_mask_q;
@@ -144,7 +149,7 @@ module cmb_sched #(
           state_q     <= SCHED_ISSUE;
         end
         SCHED_ISSUE: begin
-          if (!march_busy_i) begin
+          if (!march_busy_i && !ana_busy_i) begin
             state_q <= SCHED_RUN;
           end
         end
@@ -173,22 +178,33 @@ module cmb_sched #(
     end
   end
 
-  assign issue   = (state_q == SCHED_ISSUE) && !march_busy_i;
+  assign issue = (state_q == SCHED_ISSUE) && !march_busy_i && !ana_busy_i;
 
   // software runs
   assign sw_take = sw_start_i && start_ok_q;
+
+  // an accepted start waits for the analyzer to finish the previous run
+  assign sw_launch = (sw_take || sw_pending_q) && !ana_busy_i;
+  assign abort_req = sw_abort_i && sw_active_q && !march_done_i;
 
   // start_ok is registered to keep the engine busy flag off the register file's accept path,
   // so it rises one cycle after busy falls
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_active_q   <= 1'b0;
+      sw_pending_q  <= 1'b0;
+      abort_hold_q  <= 1'b0;
       march_abort_q <= 1'b0;
       start_ok_q    <= 1'b0;
     end else begin
       start_ok_q <= (state_q == SCHED_WAIT_RELEASE || state_q == SCHED_READY) && !sw_take &&
           !(sw_active_q && !march_done_i) && !march_busy_i;
-      march_abort_q <= sw_abort_i && sw_active_q && !march_done_i;
+      sw_pending_q <= (sw_take || sw_pending_q) && ana_busy_i;
+
+      // the engine ignores an abort before its start, so an abort of a waiting run is held
+      // until the cycle after the launch
+      abort_hold_q <= (abort_hold_q || abort_req) && (sw_take || sw_pending_q);
+      march_abort_q <= (abort_req || abort_hold_q) && !(sw_take || sw_pending_q);
       if (sw_take) begin
         sw_active_q <= 1'b1;
       end else if (march_done_i) begin
@@ -202,7 +218,7 @@ module cmb_sched #(
     if (!rst_ni) begin
       march_start_q <= 1'b0;
     end else begin
-      march_start_q <= issue || sw_take;
+      march_start_q <= issue || sw_launch;
     end
   end
 
@@ -239,6 +255,12 @@ module cmb_sched #(
 
   a_no_start_while_busy :
   assert property (march_start_o |-> !march_busy_i);
+
+  a_no_start_while_analyzing :
+  assert property (march_start_o |-> !ana_busy_i);
+
+  a_pending_software :
+  assert property (sw_pending_q |-> sw_busy_o && !march_busy_i);
 
   a_start_one_cycle :
   assert property (march_start_o |=> !march_start_o);
