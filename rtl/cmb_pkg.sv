@@ -82,6 +82,8 @@ package cmb_pkg;
   localparam int unsigned BUDGET_W = 4;
   localparam int unsigned NUM_STREAMS_MAX = 8;
   localparam int unsigned REG_ADDR_W = 12;
+  localparam int unsigned MAX_HIST = 16;
+  localparam int unsigned TT_WORD_W = 11;
 
   // cycles from an op on a collar's op input to its record output
   localparam int unsigned REC_LAT = 5;
@@ -193,6 +195,30 @@ package cmb_pkg;
     logic [COL_W-1:0]      col;
   } cmb_remap_t;
 
+  // analyzer result of one macro
+  typedef enum logic [1:0] {
+    VERDICT_NONE    = 2'd0,
+    VERDICT_CLEAN   = 2'd1,
+    VERDICT_REPAIR  = 2'd2,
+    VERDICT_UNREPAIRABLE = 2'd3
+  } cmb_verdict_e;
+
+  typedef struct packed {
+    logic [1:0]   new_spares;
+    logic         overflow;
+    cmb_verdict_e verdict;
+  } cmb_ana_t;
+
+  // known defects of the spares of one macro
+  typedef struct packed {
+    logic                       col_many;
+    logic [1:0]                 col_bad;
+    logic [1:0][FUSE_ROW_W-1:0] col_row;
+    logic [1:0]                 row_many;
+    logic [1:0]                 row_bad;
+    logic [1:0][COL_W-1:0]      row_col;
+  } cmb_defect_t;
+
   // run request from the scheduler to the March engine
   typedef struct packed {
     logic [MAX_MACROS-1:0] mask;
@@ -258,20 +284,35 @@ package cmb_pkg;
     logic [MAX_MACROS-1:0]                 proto_err_evt;
     cmb_remap_t [MAX_MACROS-1:0]           remap;
     cmb_elem_t [15:0]                      prog;
+    cmb_ana_t [MAX_MACROS-1:0]             ana;
+    cmb_remap_t [MAX_MACROS-1:0]           proposal;
+    logic                                  tt_active;
+    logic [MACRO_IDX_W-1:0]                tt_macro;
+    logic [TT_WORD_W-1:0]                  tt_word;
+    logic [MAX_HIST-1:0][15:0]             tt_passes;
+    logic [MAX_HIST-1:0][7:0]              tt_skips;
+    logic [MAX_HIST-1:0][7:0]              tt_fails;
+    logic                                  tt_fail_evt;
+    logic                                  tt_pass_evt;
   } cmb_regs_in_t;
 
   // register file outputs: commands and settings
   typedef struct packed {
-    logic                  start;
-    cmb_run_req_t          run;
-    logic [MAX_PWIDTH-1:0] cmp_mask;
-    logic                  abort;
-    logic                  release_mem;
-    logic                  lock;
-    logic [BUDGET_W-1:0]   budget;
-    logic                  prog_we;
-    logic [3:0]            prog_idx;
-    cmb_elem_t             prog_wdata;
+    logic                   start;
+    cmb_run_req_t           run;
+    logic [MAX_PWIDTH-1:0]  cmp_mask;
+    logic                   abort_run;
+    logic                   release_mem;
+    logic                   lock;
+    logic [BUDGET_W-1:0]    budget;
+    logic                   prog_we;
+    logic [3:0]             prog_idx;
+    cmb_elem_t              prog_wdata;
+    logic                   tt_sweep;
+    logic [MACRO_IDX_W-1:0] tt_target;
+    logic                   tt_target_go;
+    logic [TT_WORD_W-1:0]   tt_lo;
+    logic [TT_WORD_W-1:0]   tt_hi;
   } cmb_regs_out_t;
 
   // expected bit of a test word

@@ -31,6 +31,7 @@ module tb;
   logic march_done;
   logic march_fail;
   logic march_software;
+  logic ana_busy;
   logic post_busy;
   logic post_fail;
   logic post_done_evt;
@@ -60,6 +61,7 @@ module tb;
       .march_done_i    (march_done),
       .march_fail_i    (march_fail),
       .march_software_i(march_software),
+      .ana_busy_i      (ana_busy),
       .post_busy_o     (post_busy),
       .post_fail_o     (post_fail),
       .post_done_evt_o (post_done_evt),
@@ -82,6 +84,7 @@ module tb;
   int unsigned abort_pct;
   int unsigned release_pct;
   int unsigned fuse_delay;
+  int unsigned ana_delay_max;
 
   // POST order from the depth classes, deepest first
   int unsigned order[NM];
@@ -182,6 +185,30 @@ module tb;
     end
   end
 
+  // analyzer stand-in: busy from the start of a logical run to completion until a while after
+  // its end
+  logic ana_run;
+  int unsigned ana_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ana_busy <= 1'b0;
+      ana_run  <= 1'b0;
+      ana_left <= 0;
+    end else begin
+      if (march_start && !march_run.phys && !march_run.stop_on_fail && ana_delay_max != 0) begin
+        ana_busy <= 1'b1;
+        ana_run  <= 1'b1;
+      end else if (ana_run && march_done) begin
+        ana_run  <= 1'b0;
+        ana_left <= $urandom_range(1, ana_delay_max);
+      end else if (ana_busy && !ana_run) begin
+        if (ana_left <= 1) ana_busy <= 1'b0;
+        ana_left <= ana_left - 1;
+      end
+    end
+  end
+
   // register file stand-in: a start write is refused unless start_ok_o
   logic want_start;
 
@@ -215,6 +242,9 @@ module tb;
   logic fuse_done_prev;
   logic mem_ready_prev;
   logic sw_pending;
+  logic sw_waiting;
+  logic abort_hold;
+  logic ana_busy_prev;
   cmb_run_req_t sw_run_expected;
   logic [MAX_PWIDTH-1:0] sw_cmp_expected;
   logic sw_active;
@@ -242,6 +272,8 @@ module tb;
       fuse_done_prev <= 1'b0;
       mem_ready_prev <= 1'b0;
       sw_pending     <= 1'b0;
+      abort_hold     <= 1'b0;
+      ana_busy_prev  <= 1'b0;
       sw_active      <= 1'b0;
       abort_due      <= 1'b0;
       start_prev     <= 1'b0;
@@ -257,6 +289,7 @@ module tb;
       start_prev     <= march_start;
       busy_prev      <= march_busy;
       ready_prev_low <= !(mem_ready || wait_release);
+      ana_busy_prev  <= ana_busy;
 
       // POST opens when the fuse load ends
       if (fuse_done && !fuse_done_prev && post_en) begin
@@ -268,6 +301,10 @@ module tb;
       if (march_start) begin
         if (march_busy) begin
           $error("start while the engine is busy");
+          errors++;
+        end
+        if (ana_busy) begin
+          $error("start while the analyzer is busy");
           errors++;
         end
         if (sw_pending) begin
@@ -301,20 +338,21 @@ module tb;
           waves    <= waves + 1;
           wave_due <= 1'b0;
         end
-      end else if (sw_pending) begin
-        $error("software start not forwarded");
+      end else if (sw_pending && !ana_busy_prev) begin
+        $error("software start not forwarded once the analyzer was idle");
         errors++;
       end
-      // the gap counts from the later of the done and the fall of busy
-      if (wave_due && march_busy && !march_done) wave_ref <= cycle;
-      if (wave_due && !march_start && cycle - wave_ref > GAP_MAX + 2 && !march_busy) begin
+      // the gap counts from the later of the done and the fall of either busy
+      if (wave_due && ((march_busy && !march_done) || ana_busy)) wave_ref <= cycle;
+      if (wave_due && !march_start && cycle - wave_ref > GAP_MAX + 2 && !march_busy && !ana_busy)
+      begin
         $error("wave %0d not started", waves);
         errors++;
         wave_due <= 1'b0;
       end
 
-      // software start requests
-      sw_pending <= sw_start;
+      // software start requests, owed until forwarded
+      sw_pending <= sw_start || (sw_pending && !march_start);
       if (sw_start) begin
         sw_run_expected          <= sw_run;
         sw_run_expected.software <= 1'b1;
@@ -342,8 +380,10 @@ module tb;
         errors++;
       end
 
-      // abort forwarding
-      abort_due <= sw_abort && sw_busy && !march_done;
+      // abort forwarding, held while the start waits for the analyzer
+      sw_waiting = sw_start || (sw_pending && !march_start);
+      abort_hold <= (abort_hold || (sw_abort && sw_busy && !march_done)) && sw_waiting;
+      abort_due  <= ((sw_abort && sw_busy && !march_done) || abort_hold) && !sw_waiting;
       if (march_abort && !abort_due) begin
         $error("abort forwarded without a software run");
         errors++;
@@ -487,6 +527,7 @@ module tb;
     abort_pct      = 0;
     release_pct    = 0;
     fuse_delay     = NM * 4;
+    ana_delay_max  = 16;
     build_order();
 
     // full-length POST at the largest budget

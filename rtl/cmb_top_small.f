@@ -1,0 +1,2 @@
+-F cmb_top.f
+cmb_top_small.sv
