@@ -1,0 +1,914 @@
+from dataclasses import dataclass
+
+
+class ModelError(Exception):
+    """The model cannot predict the result the test asks for."""
+
+
+@dataclass(frozen=True)
+class Cfg:
+    num_hist: int
+    num_hash: int
+    num_huff: int
+    hist_depth: int
+    hash_depth: int
+    huff_depth: int
+    hist_width: int
+    hash_width: int
+    huff_width: int
+    max_active: int
+    idcode: int = 0x1CB00001
+
+    @property
+    def num_macros(self):
+        return self.num_hist + self.num_hash + self.num_huff
+
+    def kind(self, index):
+        if index < self.num_hist:
+            return "hist"
+        if index < self.num_hist + self.num_hash:
+            return "hash"
+        return "huff"
+
+    def depth(self, index):
+        return getattr(self, self.kind(index) + "_depth")
+
+    def width(self, index):
+        return getattr(self, self.kind(index) + "_width")
+
+    def first(self, kind):
+        return {"hist": 0, "hash": self.num_hist,
+                "huff": self.num_hist + self.num_hash}[kind]
+
+
+CFG_DEFAULT = Cfg(16, 4, 4, 2048, 1024, 512, 72, 64, 36, 8)
+CFG_SMALL = Cfg(2, 1, 1, 64, 32, 16, 16, 16, 8, 2)
+
+# register offsets
+ID = 0x000
+CTRL = 0x004
+RUN_CFG = 0x008
+STATUS = 0x00C
+EVENT = 0x010
+IRQ_EN = 0x014
+BUDGET = 0x018
+MASK = 0x01C
+SKIP = 0x020
+ADDR_LO = 0x024
+ADDR_HI = 0x028
+CMP_MASK0 = 0x02C
+CMP_MASK1 = 0x030
+CMP_MASK2 = 0x034
+RUN_FAILS = 0x038
+CAP_INFO = 0x03C
+CAP_EXP0 = 0x040
+CAP_EXP1 = 0x044
+CAP_EXP2 = 0x048
+CAP_READ0 = 0x04C
+CAP_READ1 = 0x050
+CAP_READ2 = 0x054
+MACRO_FAIL = 0x058
+PROTO_ERR = 0x05C
+FUSE_ERR = 0x060
+PROG0 = 0x080
+FAIL_CNT0 = 0x100
+REPAIR0 = 0x180
+
+REG_ID_VALUE = 0x434D4201
+
+# CTRL bits
+START = 1 << 0
+ABORT = 1 << 1
+RELEASE = 1 << 2
+LOCK = 1 << 3
+
+# RUN_CFG bits
+STOP_ON_FAIL = 1 << 0
+PHYS = 1 << 1
+BUILTIN = 1 << 2
+
+# STATUS bits
+ST_RUN_BUSY = 1 << 0
+ST_POST_BUSY = 1 << 1
+ST_MEM_READY = 1 << 2
+ST_RUN_FAIL = 1 << 3
+ST_RUN_STOPPED = 1 << 4
+ST_RUN_ABORTED = 1 << 5
+ST_POST_FAIL = 1 << 6
+ST_FUSE_BUSY = 1 << 7
+ST_CAP_VALID = 1 << 8
+ST_WAIT_RELEASE = 1 << 9
+
+# EVENT bits
+EV_RUN_DONE = 1 << 0
+EV_RUN_FAIL = 1 << 1
+EV_POST_DONE = 1 << 2
+EV_POST_FAIL = 1 << 3
+EV_CMD_REJECT = 1 << 4
+EV_PROTO_ERR = 1 << 5
+EV_FUSE_ERR = 1 << 6
+
+BG_SOLID, BG_CHECKER, BG_ROW, BG_COL = range(4)
+
+
+def popcount(value):
+    return bin(value).count("1")
+
+
+def ones(width):
+    return (1 << width) - 1
+
+
+def odd_bits(width):
+    """Mask of the odd bit positions of a word."""
+    return int("10" * ((width + 1) // 2), 2) & ones(width)
+
+
+# March elements
+
+@dataclass(frozen=True)
+class Elem:
+    down: bool
+    ops: tuple      # (write, pol) for each op
+    bg: int = BG_SOLID
+    last: bool = False
+
+    def word(self):
+        value = int(self.down) | (len(self.ops) - 1) << 1
+        for i, (write, pol) in enumerate(self.ops):
+            value |= int(write) << (3 + i) | int(pol) << (7 + i)
+        return value | self.bg << 11 | int(self.last) << 13
+
+    @classmethod
+    def from_word(cls, word):
+        nops = ((word >> 1) & 3) + 1
+        ops = tuple((bool(word >> (3 + i) & 1), (word >> (7 + i)) & 1)
+                    for i in range(nops))
+        return cls(bool(word & 1), ops, (word >> 11) & 3, bool(word >> 13 & 1))
+
+
+def parse_elem(text, bg=BG_SOLID, last=False):
+    """Element from March notation, for example 'down(r1,w0)'."""
+    text = text.replace(" ", "")
+    order, body = text.rstrip(")").split("(")
+    ops = tuple((op[0] == "w", int(op[1])) for op in body.split(","))
+    return Elem(order == "down", ops, bg, last)
+
+
+def parse_prog(text, bg=BG_SOLID):
+    names = [part + ")" for part in text.replace(" ", "").split(")") if part]
+    return [parse_elem(name, bg, i == len(names) - 1)
+            for i, name in enumerate(names)]
+
+
+MARCH_CM = parse_prog("up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)")
+
+
+def prog_from_words(words):
+    elems = []
+    for word in words:
+        elems.append(Elem.from_word(word))
+        if elems[-1].last:
+            break
+    return elems
+
+
+def prog_ops(elems):
+    return sum(len(e.ops) for e in elems)
+
+
+# repair state and fuse words
+
+@dataclass
+class Repair:
+    row0_valid: int = 0
+    row0: int = 0
+    row1_valid: int = 0
+    row1: int = 0
+    col_valid: int = 0
+    col: int = 0
+
+    def word(self):
+        return (self.row0_valid << 31 | self.row0 << 20 | self.row1_valid << 19
+                | self.row1 << 8 | self.col_valid << 7 | self.col)
+
+    @classmethod
+    def from_word(cls, word):
+        return cls(word >> 31 & 1, word >> 20 & 0x7FF, word >> 19 & 1,
+                   word >> 8 & 0x7FF, word >> 7 & 1, word & 0x7F)
+
+    def spare_of(self, row):
+        if self.row0_valid and self.row0 == row:
+            return 0
+        if self.row1_valid and self.row1 == row:
+            return 1
+        return None
+
+
+def fuse_check(word, err, depth, width):
+    """Accepted repair state of one fuse word and whether anything was dropped."""
+    if err:
+        return Repair(), True
+    fuse = Repair.from_word(word)
+    accepted = Repair()
+    dropped = False
+    if fuse.row0_valid:
+        if fuse.row0 < depth:
+            accepted.row0_valid, accepted.row0 = 1, fuse.row0
+        else:
+            dropped = True
+    if fuse.row1_valid:
+        if fuse.row1 >= depth or (fuse.row0_valid and fuse.row1 == fuse.row0):
+            dropped = True
+        else:
+            accepted.row1_valid, accepted.row1 = 1, fuse.row1
+    if fuse.col_valid:
+        if fuse.col > width:
+            dropped = True
+        else:
+            accepted.col_valid, accepted.col = 1, fuse.col
+    return accepted, dropped
+
+
+def repair_check_mask(fuse_word, err):
+    """Bits of REPAIR that the specification fixes: the valid bits always,
+    the fields of the entries that were accepted."""
+    mask = 1 << 31 | 1 << 19 | 1 << 7
+    if not err:
+        if fuse_word >> 31 & 1:
+            mask |= 0x7FF << 20
+        if fuse_word >> 19 & 1:
+            mask |= 0x7FF << 8
+        if fuse_word >> 7 & 1:
+            mask |= 0x7F
+    return mask
+
+
+# one macro with its collar path
+
+class Macro:
+    def __init__(self, index, depth, width):
+        self.index = index
+        self.depth = depth
+        self.width = width
+        self.pwidth = width + 1
+        self.cells = [0] * depth
+        self.unknown = set()
+        self.spare = [0, 0]
+        self.spare_unknown = [True, True]
+        self.spare_force = [(0, 0), (0, 0)]
+        self.repair = Repair()
+        self.clear_faults()
+
+    # faults
+    def clear_faults(self):
+        self.stuck = {}
+        self.rise = {}
+        self.fall = {}
+        self.couplings = {}
+        self.alias = {}
+
+    def _check(self, row, bit):
+        if not 0 <= row < self.depth or not 0 <= bit < self.pwidth:
+            raise ModelError(f"macro {self.index}: cell ({row}, {bit}) outside")
+
+    def add_stuck(self, row, bit, value):
+        self._check(row, bit)
+        mask, val = self.stuck.get(row, (0, 0))
+        self.stuck[row] = (mask | 1 << bit, (val & ~(1 << bit)) | value << bit)
+
+    def add_transition(self, row, bit, rising):
+        self._check(row, bit)
+        table = self.rise if rising else self.fall
+        table[row] = table.get(row, 0) | 1 << bit
+
+    def add_coupling(self, arow, abit, vrow, vbit, trigger, effect):
+        self._check(arow, abit)
+        self._check(vrow, vbit)
+        if trigger not in (0, 1) or effect not in (0, 1, 2):
+            raise ModelError("coupling trigger or effect out of range")
+        self.couplings.setdefault(arow, []).append((abit, vrow, vbit, trigger, effect))
+
+    def add_addr_alias(self, from_row, to_row):
+        self._check(from_row, 0)
+        self._check(to_row, 0)
+        self.alias[from_row] = to_row
+
+    def faulty(self):
+        return bool(self.stuck or self.rise or self.fall or self.couplings or self.alias)
+
+    # backdoor
+    def poke(self, row, value):
+        self.cells[row] = value & ones(self.pwidth)
+        self.unknown.discard(row)
+
+    def fill(self, value):
+        self.cells = [value & ones(self.pwidth)] * self.depth
+        self.unknown = set()
+
+    def peek(self, row):
+        mask, val = self.stuck.get(row, (0, 0))
+        return (self.cells[row] & ~mask) | val
+
+    def forget(self, rows):
+        """Mark macro rows (logical numbering) and their spare rows as unknown."""
+        for row in rows:
+            if row < self.depth:
+                self.unknown.add(self.alias.get(row, row))
+                spare = self.repair.spare_of(row)
+                if spare is not None:
+                    self.spare_unknown[spare] = True
+
+    def forget_physical(self, rows):
+        for row in rows:
+            if row < self.depth:
+                self.unknown.add(self.alias.get(row, row))
+            elif row < self.depth + 2:
+                self.spare_unknown[row - self.depth] = True
+
+    # macro array
+    def macro_write(self, addr, data):
+        row = self.alias.get(addr, addr)
+        before = self.cells[row]
+        after = data
+        rise = self.rise.get(row, 0)
+        if rise:
+            after = (after & ~rise) | (after & before & rise)
+        fall = self.fall.get(row, 0)
+        if fall:
+            after = (after & ~fall) | ((after | before) & fall)
+        mask, _ = self.stuck.get(row, (0, 0))
+        after = (after & ~mask) | (before & mask)
+        self.cells[row] = after
+        if row in self.unknown and not (rise or fall):
+            self.unknown.discard(row)
+        for abit, vrow, vbit, trigger, effect in self.couplings.get(row, ()):
+            was = before >> abit & 1
+            now = after >> abit & 1
+            if (was, now) != ((1, 0) if trigger else (0, 1)):
+                continue
+            if row in self.unknown:
+                self.unknown.add(vrow)
+            if effect == 0:
+                self.cells[vrow] ^= 1 << vbit
+            elif effect == 1:
+                self.cells[vrow] &= ~(1 << vbit)
+            else:
+                self.cells[vrow] |= 1 << vbit
+
+    def macro_read(self, addr):
+        row = self.alias.get(addr, addr)
+        if row in self.unknown:
+            raise ModelError(f"macro {self.index}: read of row {row} with unknown contents")
+        mask, val = self.stuck.get(row, (0, 0))
+        return (self.cells[row] & ~mask) | val
+
+    # spare rows of the collar
+    def spare_write(self, k, data):
+        mask, val = self.spare_force[k]
+        self.spare[k] = (data & ~mask) | val
+        self.spare_unknown[k] = False
+
+    def spare_read(self, k):
+        if self.spare_unknown[k]:
+            raise ModelError(f"macro {self.index}: read of spare row {k} with unknown contents")
+        mask, val = self.spare_force[k]
+        return (self.spare[k] & ~mask) | val
+
+    def force_spare(self, k, bit, value):
+        mask, val = self.spare_force[k]
+        self.spare_force[k] = (mask | 1 << bit, (val & ~(1 << bit)) | value << bit)
+        self.spare[k] = (self.spare[k] & ~(1 << bit)) | value << bit
+
+    def release_spare(self, k, bit):
+        # a released variable keeps the forced value until it is next written
+        mask, val = self.spare_force[k]
+        self.spare_force[k] = (mask & ~(1 << bit), val & ~(1 << bit))
+
+    # column shift
+    def shift(self, word):
+        w = self.width
+        if self.repair.col_valid:
+            c = self.repair.col
+            low = word & ones(min(c + 1, w))
+            if c + 1 > w:
+                low |= (word >> (w - 1) & 1) << w
+            return low | (word >> c) << (c + 1) & ones(self.pwidth)
+        return word | (word >> (w - 1) & 1) << w
+
+    def unshift(self, phys):
+        w = self.width
+        if self.repair.col_valid:
+            c = self.repair.col
+            return (phys & ones(c)) | ((phys >> (c + 1)) << c) & ones(w)
+        return phys & ones(w)
+
+    # logical space, as the engine and a logical test op see it
+    def log_write(self, row, word):
+        phys = self.shift(word & ones(self.width))
+        spare = self.repair.spare_of(row)
+        if spare is not None:
+            self.spare_write(spare, phys)
+        self.macro_write(row, phys)
+
+    def log_read(self, row):
+        spare = self.repair.spare_of(row)
+        phys = self.spare_read(spare) if spare is not None else self.macro_read(row)
+        return self.unshift(phys)
+
+    # physical space of a test op
+    def phys_write(self, row, word):
+        if row < self.depth:
+            self.macro_write(row, word)
+        else:
+            self.spare_write(row - self.depth, word)
+
+    def phys_read(self, row):
+        if row < self.depth:
+            return self.macro_read(row)
+        return self.spare_read(row - self.depth)
+
+    def fail_column(self, diff, phys):
+        j = (diff & -diff).bit_length() - 1
+        if not phys and self.repair.col_valid and self.repair.col <= j:
+            return j + 1
+        return j
+
+
+@dataclass
+class Fail:
+    seq: int
+    macro: int
+    elem: int
+    opi: int
+    row: int
+    col: int
+    multi: bool
+    expected: int
+    read: int
+
+    @property
+    def key(self):
+        return (self.seq, self.macro)
+
+
+def test_word(bg, pol, row, width):
+    if bg == BG_SOLID:
+        base = 0
+    elif bg == BG_CHECKER:
+        base = odd_bits(width) ^ (ones(width) if row & 1 else 0)
+    elif bg == BG_ROW:
+        base = ones(width) if row & 1 else 0
+    else:
+        base = odd_bits(width)
+    return base ^ (ones(width) if pol else 0)
+
+
+def march_macro(macro, elems, phys, lo, hi, cmp_mask):
+    """Run a program on one macro and return its fails in issue order."""
+    limit = macro.depth + (2 if phys else 0)
+    top = min(hi, limit - 1)
+    fails = []
+    if top < lo:
+        return fails
+    width = macro.pwidth if phys else macro.width
+    compare = ~cmp_mask & ones(width)
+    write = macro.phys_write if phys else macro.log_write
+    read = macro.phys_read if phys else macro.log_read
+    rows_per_elem = hi - lo + 1
+    base = 0
+    for e, elem in enumerate(elems):
+        nops = len(elem.ops)
+        words = [[test_word(elem.bg, pol, parity, width) for parity in (0, 1)]
+                 for _, pol in elem.ops]
+        rows = range(top, lo - 1, -1) if elem.down else range(lo, top + 1)
+        for row in rows:
+            pos = hi - row if elem.down else row - lo
+            for i, (is_write, _) in enumerate(elem.ops):
+                expected = words[i][row & 1]
+                if is_write:
+                    write(row, expected)
+                    continue
+                value = read(row)
+                diff = (value ^ expected) & compare
+                if diff:
+                    fails.append(Fail(base + pos * nops + i, macro.index, e, i, row,
+                                      macro.fail_column(diff, phys),
+                                      bool(diff & (diff - 1)), expected, value))
+        base += rows_per_elem * nops
+    return fails
+
+
+@dataclass
+class Expect:
+    value: int
+    care: int = 0xFFFFFFFF
+    err: int = 0
+    high: int = None    # set for a range check of value to high
+
+
+@dataclass
+class RunResult:
+    ops: int = 0
+    fails: list = None
+    run_fails: int = 0
+    stopped: bool = False
+    capture: Fail = None
+    counts: dict = None         # macro: (low, high), both saturated
+    flags_set: int = 0          # MACRO_FAIL bits that must be set
+    flags_clear: int = 0        # MACRO_FAIL bits that must be clear
+
+
+class Model:
+    def __init__(self, cfg=CFG_DEFAULT):
+        self.cfg = cfg
+        self.macros = [Macro(i, cfg.depth(i), cfg.width(i)) for i in range(cfg.num_macros)]
+        self.fuse_words = [(0, 0)] * cfg.num_macros
+        self.post_en = 1
+        self.post_budget = 0
+        self.reset_state()
+
+    # state at rst_ni
+
+    def reset_state(self):
+        n = self.cfg.num_macros
+        self.regs = {CTRL: 0, RUN_CFG: 0, IRQ_EN: 0, BUDGET: 0, MASK: 0, SKIP: 0,
+                     ADDR_LO: 0, ADDR_HI: 4095, CMP_MASK0: 0, CMP_MASK1: 0, CMP_MASK2: 0}
+        self.prog = [0] * 16
+        self.event = 0
+        self.run_busy = False
+        self.run_fail = False
+        self.run_stopped = False
+        self.run_aborted = False
+        self.post_busy = False
+        self.post_fail = False
+        self.fuse_busy = False
+        self.mem_ready = False
+        self.wait_release = False
+        self.run_fails = 0
+        self.capture = None
+        self.capture_phys = False
+        self.macro_fail = 0
+        self.fail_cnt = [0] * n
+        self.fail_cnt_range = {}
+        self.macro_fail_unknown = 0
+        self.proto_err = 0
+        self.fuse_err = 0
+        self.pending = None
+        for macro in self.macros:
+            macro.repair = Repair()
+
+    def reset(self):
+        """rst_ni released: registers at reset, budget from the strap, fuse load
+        running. boot() completes the fuse load and POST."""
+        if self.pending is not None:
+            self._forget_run(self.pending)
+        self.reset_state()
+        budget = self.post_budget
+        if budget == 0 or budget > self.cfg.max_active:
+            budget = self.cfg.max_active
+        self.regs[BUDGET] = budget
+        self.fuse_busy = True
+        self.post_busy = bool(self.post_en)
+
+    def boot(self):
+        self.fuse_load()
+        self.fuse_busy = False
+        if self.post_en:
+            self.post()
+            self.post_busy = False
+        else:
+            self.wait_release = True
+
+    def fuse_load(self):
+        for macro, (word, err) in zip(self.macros, self.fuse_words):
+            macro.repair, dropped = fuse_check(word, err, macro.depth, macro.width)
+            if dropped:
+                self.fuse_err |= 1 << macro.index
+        if self.fuse_err:
+            self.event |= EV_FUSE_ERR
+
+    def post_waves(self, budget=None):
+        if budget is None:
+            budget = self.regs[BUDGET]
+        order = list(range(self.cfg.num_macros))
+        return [order[i:i + budget] for i in range(0, len(order), budget)]
+
+    def post(self):
+        for wave in self.post_waves():
+            hi = max(self.cfg.depth(m) for m in wave) - 1
+            result = self.march(wave, MARCH_CM, False, 0, hi, 0, False, 0, True)
+            self._apply_counts(wave, result)
+            if result.fails:
+                self.post_fail = True
+        self.event |= EV_POST_DONE | (EV_POST_FAIL if self.post_fail else 0)
+        self.mem_ready = True
+
+    def post_cycles(self, budget=None):
+        return sum(10 * max(self.cfg.depth(m) for m in wave)
+                   for wave in self.post_waves(budget))
+
+    # March runs
+
+    def march(self, macros, elems, phys, lo, hi, cmp_mask, stop, skip, automatic):
+        result = RunResult()
+        result.ops = prog_ops(elems) * (hi - lo + 1)
+        fails = []
+        per_macro = {}
+        for m in macros:
+            found = march_macro(self.macros[m], elems, phys, lo, hi,
+                                0 if automatic else cmp_mask)
+            per_macro[m] = found
+            fails.extend(found)
+        fails.sort(key=lambda f: f.key)
+        result.fails = fails
+        result.counts = {}
+        if stop and len(fails) > skip:
+            stop_fail = fails[skip]
+            result.stopped = True
+            result.capture = stop_fail
+            result.run_fails = skip + 1
+            for m in macros:
+                low = sum(1 for f in per_macro[m] if f.seq <= stop_fail.seq)
+                high = len(per_macro[m])
+                result.counts[m] = (min(low, 255), min(high, 255))
+                if low:
+                    result.flags_set |= 1 << m
+                if not high:
+                    result.flags_clear |= 1 << m
+        else:
+            result.capture = fails[0] if fails and not stop else None
+            result.run_fails = min(len(fails), 65535)
+            for m in macros:
+                count = len(per_macro[m])
+                result.counts[m] = (min(count, 255), min(count, 255))
+                if count:
+                    result.flags_set |= 1 << m
+                else:
+                    result.flags_clear |= 1 << m
+        return result
+
+    def _apply_counts(self, macros, result):
+        for m in macros:
+            low, high = result.counts[m]
+            self.fail_cnt[m] = low
+            if low != high:
+                self.fail_cnt_range[m] = (low, high)
+            else:
+                self.fail_cnt_range.pop(m, None)
+            bit = 1 << m
+            self.macro_fail &= ~bit
+            self.macro_fail_unknown &= ~bit
+            if result.flags_set & bit:
+                self.macro_fail |= bit
+            elif not result.flags_clear & bit:
+                self.macro_fail_unknown |= bit
+
+    def _forget_run(self, run):
+        for m in run["macros"]:
+            macro = self.macros[m]
+            rows = range(run["lo"], run["hi"] + 1)
+            if run["phys"]:
+                macro.forget_physical(rows)
+            else:
+                macro.forget(rows)
+
+    def run_span(self, mask):
+        macros = [m for m in range(self.cfg.num_macros) if mask >> m & 1]
+        phys = bool(self.regs[RUN_CFG] & PHYS)
+        span = max(self.cfg.depth(m) for m in macros) + (2 if phys else 0)
+        return macros, phys, span
+
+    def start_ok(self):
+        mask = self.regs[MASK]
+        if self.run_busy or self.post_busy or self.fuse_busy or mask == 0:
+            return False
+        _, _, span = self.run_span(mask)
+        return self.regs[ADDR_LO] <= min(self.regs[ADDR_HI], span - 1)
+
+    def start_run(self):
+        macros, phys, span = self.run_span(self.regs[MASK])
+        lo = self.regs[ADDR_LO]
+        hi = min(self.regs[ADDR_HI], span - 1)
+        cfg = self.regs[RUN_CFG]
+        elems = MARCH_CM if cfg & BUILTIN else prog_from_words(self.prog)
+        cmp_mask = (self.regs[CMP_MASK2] << 64 | self.regs[CMP_MASK1] << 32
+                    | self.regs[CMP_MASK0])
+        stop = bool(cfg & STOP_ON_FAIL)
+        result = self.march(macros, elems, phys, lo, hi, cmp_mask, stop,
+                            self.regs[SKIP], False)
+        self.run_busy = True
+        self.capture = None
+        self.pending = {"macros": macros, "phys": phys, "lo": lo, "hi": hi,
+                        "result": result, "stop": stop}
+        return result
+
+    def finish_run(self, aborted=False):
+        """The software run has ended (seen by the test through STATUS)."""
+        run = self.pending
+        self.pending = None
+        result = run["result"]
+        self.run_busy = False
+        if aborted:
+            # only fault-free runs are aborted in the tests, so nothing failed
+            if result.fails:
+                raise ModelError("an aborted run with fails has no defined result")
+            self._forget_run(run)
+            self.run_aborted = True
+            self.run_stopped = False
+            self.run_fail = False
+            self.run_fails = 0
+            self.capture = None
+            self.event |= EV_RUN_DONE
+            for m in run["macros"]:
+                self.fail_cnt[m] = 0
+                self.macro_fail &= ~(1 << m)
+            return result
+        self._apply_counts(run["macros"], result)
+        self.run_aborted = False
+        self.run_stopped = result.stopped
+        self.run_fails = result.run_fails
+        self.run_fail = result.run_fails > 0
+        self.capture = result.capture
+        self.capture_phys = run["phys"]
+        if result.stopped:
+            self._forget_run(run)
+        self.event |= EV_RUN_DONE | (EV_RUN_FAIL if self.run_fail else 0)
+        return result
+
+    # engine accesses
+
+    def engine_served(self, m):
+        if self.pending is not None and m in self.pending["macros"]:
+            return False
+        return self.mem_ready
+
+    def engine_write(self, m, row, data):
+        if not self.engine_served(m):
+            self._proto(m)
+            return
+        self.macros[m].log_write(row, data)
+
+    def engine_read(self, m, row):
+        if not self.engine_served(m):
+            self._proto(m)
+            return 0
+        return self.macros[m].log_read(row)
+
+    def _proto(self, m):
+        self.proto_err |= 1 << m
+        self.event |= EV_PROTO_ERR
+
+    # register file
+
+    def status(self):
+        value = 0
+        for flag, bit in ((self.run_busy, ST_RUN_BUSY), (self.post_busy or self.fuse_busy,
+                          ST_POST_BUSY), (self.mem_ready, ST_MEM_READY),
+                          (self.run_fail, ST_RUN_FAIL), (self.run_stopped, ST_RUN_STOPPED),
+                          (self.run_aborted, ST_RUN_ABORTED), (self.post_fail, ST_POST_FAIL),
+                          (self.fuse_busy, ST_FUSE_BUSY),
+                          (self.capture is not None, ST_CAP_VALID),
+                          (self.wait_release, ST_WAIT_RELEASE)):
+            if flag:
+                value |= bit
+        return value
+
+    def mapped(self, addr):
+        addr &= 0xFFC
+        n = self.cfg.num_macros
+        return (addr <= FUSE_ERR or PROG0 <= addr < PROG0 + 64
+                or FAIL_CNT0 <= addr < FAIL_CNT0 + 4 * n
+                or REPAIR0 <= addr < REPAIR0 + 4 * n)
+
+    def writable(self, addr):
+        return addr in (CTRL, RUN_CFG, EVENT, IRQ_EN, BUDGET, MASK, SKIP, ADDR_LO, ADDR_HI,
+                        CMP_MASK0, CMP_MASK1, CMP_MASK2, PROTO_ERR) or \
+            PROG0 <= addr < PROG0 + 64
+
+    def read(self, addr):
+        """Expected result of a register read."""
+        addr &= 0xFFC
+        if not self.mapped(addr):
+            self.event |= EV_CMD_REJECT
+            return Expect(0, ones(32), 1)
+        care = ones(32)
+        running = self.run_busy
+        if addr == ID:
+            value = REG_ID_VALUE
+        elif addr == CTRL:
+            value = self.regs[CTRL] & LOCK
+        elif addr in self.regs:
+            value = self.regs[addr]
+        elif addr == STATUS:
+            value = self.status()
+            if running:
+                care &= ~(ST_RUN_FAIL | ST_RUN_STOPPED | ST_RUN_ABORTED | ST_CAP_VALID)
+        elif addr == EVENT:
+            value = self.event
+            if running:
+                care &= ~(EV_RUN_DONE | EV_RUN_FAIL)
+        elif addr == RUN_FAILS:
+            self._not_running(running, "RUN_FAILS")
+            value = self.run_fails
+        elif CAP_INFO <= addr <= CAP_READ2:
+            self._not_running(running, "the capture")
+            value = self._capture_reg(addr)
+        elif addr == MACRO_FAIL:
+            self._not_running(running, "MACRO_FAIL")
+            value = self.macro_fail
+            care &= ~self.macro_fail_unknown
+        elif addr == PROTO_ERR:
+            value = self.proto_err
+        elif addr == FUSE_ERR:
+            value = self.fuse_err
+        elif PROG0 <= addr < PROG0 + 64:
+            value = self.prog[(addr - PROG0) >> 2]
+        elif FAIL_CNT0 <= addr < REPAIR0:
+            m = (addr - FAIL_CNT0) >> 2
+            if self.pending is not None and m in self.pending["macros"]:
+                raise ModelError("FAIL_CNT of a running macro")
+            value = self.fail_cnt[m]
+            if m in self.fail_cnt_range:
+                low, high = self.fail_cnt_range[m]
+                return Expect(low, care, 0, high)
+        else:
+            m = (addr - REPAIR0) >> 2
+            value = self.macros[m].repair.word()
+            word, err = self.fuse_words[m]
+            care = repair_check_mask(word, err)
+        return Expect(value & care, care, 0)
+
+    @staticmethod
+    def _not_running(running, what):
+        if running:
+            raise ModelError(f"{what} is read while a run is active")
+
+    def _capture_reg(self, addr):
+        cap = self.capture
+        if cap is None:
+            return 0
+        if addr == CAP_INFO:
+            return 1 << 31 | cap.row << 12 | cap.opi << 9 | cap.elem << 5 | cap.macro
+        word = cap.expected if addr < CAP_READ0 else cap.read
+        part = ((addr - CAP_EXP0) >> 2) % 3
+        return word >> (32 * part) & ones(32)
+
+    def write(self, addr, data, strb=0xF):
+        """Register write; returns the error flag."""
+        addr &= 0xFFC
+        if not self.mapped(addr) or not self.writable(addr) or strb != 0xF:
+            return self._reject()
+        busy = self.run_busy
+        if addr == CTRL:
+            if data & START and not self.start_ok():
+                return self._reject()
+            self.regs[CTRL] = data & LOCK
+            if data & START:
+                self.start_run()
+            if data & ABORT and busy:
+                self.finish_run(aborted=True)
+            if data & RELEASE and self.wait_release:
+                self.wait_release = False
+                self.mem_ready = True
+                self.event |= EV_POST_DONE
+            return 0
+        if addr == EVENT:
+            self.event &= ~data
+            return 0
+        if addr == PROTO_ERR:
+            self.proto_err &= ~data
+            return 0
+        if addr == IRQ_EN:
+            self.regs[IRQ_EN] = data & 0x7F
+            return 0
+        if addr == BUDGET:
+            value = data & 0xF
+            if value == 0 or value > self.cfg.max_active:
+                return self._reject()
+            self.regs[BUDGET] = value
+            return 0
+        if busy:
+            return self._reject()
+        if PROG0 <= addr < PROG0 + 64:
+            if self.fuse_busy or self.post_busy:
+                return self._reject()
+            self.prog[(addr - PROG0) >> 2] = data & 0x3FFF
+            return 0
+        if addr == MASK:
+            value = data & ones(24)
+            if popcount(value) > self.cfg.max_active:
+                return self._reject()
+            self.regs[MASK] = value
+            return 0
+        widths = {RUN_CFG: 3, SKIP: 16, ADDR_LO: 12, ADDR_HI: 12, CMP_MASK0: 32,
+                  CMP_MASK1: 32, CMP_MASK2: 9}
+        self.regs[addr] = data & ones(widths[addr])
+        return 0
+
+    def _reject(self):
+        self.event |= EV_CMD_REJECT
+        return 1
+
+    def irq(self):
+        return bool(self.event & self.regs[IRQ_EN])

@@ -1,0 +1,513 @@
+import importlib.util
+import os
+
+import cmb_model as cm
+from cmb_model import Elem, Model, ModelError, ones
+
+POST_REQUIREMENT = 56000
+
+# IEEE 1149.1 instructions of the TAP
+IR_IDCODE = 0b0001
+IR_IJTAG = 0b0100
+IR_BYPASS = 0b1111
+IR_CAPTURE = 0b0101
+
+STATUS_SEG = 16
+ACCESS_SEG = 44
+DIAG_SEG = 186
+
+# status segment bits
+TS_BUSY, TS_TARGET_READY, TS_ACC_ERR, TS_RUN_BUSY, TS_RUN_DONE, TS_RUN_FAIL, \
+    TS_POST_BUSY, TS_MEM_READY, TS_POST_FAIL, TS_CAP_VALID, TS_RUN_STOPPED, \
+    TS_DIAG_PENDING, TS_SNAP_VALID = range(13)
+
+# run margins in cycles
+RUN_LATENCY = 32
+IRQ_SLACK = 3
+
+
+class Tap:
+    """State of the SIB network as the test has left it."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.ir = IR_IDCODE
+        self.sibs = [False, False, False]
+        self.acc_err = False
+        self.last_addr = 0
+        self.last_rdata = 0
+
+    def layout(self, sibs=None):
+        """Chain positions of the SIBs and segments, and the chain length."""
+        sibs = self.sibs if sibs is None else sibs
+        pos = 0
+        places = {}
+        for name, length, is_open in (("status", STATUS_SEG, sibs[0]),
+                                      ("access", ACCESS_SEG, sibs[1]),
+                                      ("diag", DIAG_SEG, sibs[2])):
+            places["sib_" + name] = pos
+            pos += 1
+            if is_open:
+                places[name] = pos
+                pos += length
+        return places, pos
+
+
+class Test:
+    def __init__(self, name, cfg=cm.CFG_DEFAULT):
+        self.name = name
+        self.cfg = cfg
+        self.model = Model(cfg)
+        self.lines = []
+        self.tap = Tap()
+        self.traffic_on = set()
+        self.options = {"random_init": False, "small": cfg is cm.CFG_SMALL,
+                        "seed": 1}
+        self.booted = False
+        self.post_running = False
+
+    # output
+
+    def emit(self, *words):
+        self.lines.append(" ".join(w if isinstance(w, str) else format(w, "x")
+                                   for w in words))
+
+    def note(self, text):
+        self.emit("note", text.replace(" ", "_"))
+
+    def text(self):
+        return "\n".join(self.lines + ["end", ""])
+
+    # straps, fuses, faults
+
+    def straps(self, post_en=1, budget=0):
+        self.model.post_en = post_en
+        self.model.post_budget = budget
+        self.emit("straps", post_en, budget)
+
+    def fuse(self, macro, word, err=0):
+        self.model.fuse_words[macro] = (word, err)
+        self.emit("fuse", macro, word, err)
+
+    def fuse_latency(self, low, high):
+        self.emit("fuselat", low, high)
+
+    def stuck(self, m, row, bit, value):
+        self.model.macros[m].add_stuck(row, bit, value)
+        self.emit("sa", m, row, bit, value)
+
+    def transition(self, m, row, bit, rising):
+        self.model.macros[m].add_transition(row, bit, rising)
+        self.emit("tf", m, row, bit, rising)
+
+    def coupling(self, m, arow, abit, vrow, vbit, trigger, effect):
+        self.model.macros[m].add_coupling(arow, abit, vrow, vbit, trigger, effect)
+        self.emit("cf", m, arow, abit, vrow, vbit, trigger, effect)
+
+    def alias(self, m, from_row, to_row):
+        self.model.macros[m].add_addr_alias(from_row, to_row)
+        self.emit("af", m, from_row, to_row)
+
+    def clear_faults(self, m):
+        self.model.macros[m].clear_faults()
+        self.emit("clrf", m)
+
+    def poke(self, m, row, value):
+        self.model.macros[m].poke(row, value)
+        self.emit("poke", m, row, value)
+
+    def spare_defect(self, m, k, bit, value):
+        self.model.macros[m].force_spare(k, bit, value)
+        self.emit("spf", m, k, bit, value)
+
+    def spare_release(self, m, k, bit):
+        self.model.macros[m].release_spare(k, bit)
+        self.emit("spr", m, k, bit)
+
+    # resets and boot
+
+    def reset(self, cycles=4):
+        """Pulse rst_ni; the testbench stops the engine traffic at the assertion."""
+        if self.post_running:
+            for macro in self.model.macros:
+                macro.forget(range(macro.depth))
+        self.post_running = bool(self.model.post_en)
+        self.model.reset()
+        self.booted = False
+        self.traffic_on.clear()
+        self.emit("rst", cycles)
+
+    def boot(self, report=False, limit=None):
+        """Wait for the end of the fuse load and of POST."""
+        model = self.model
+        fuse_cycles = 64 * model.cfg.num_macros + 200
+        if model.post_en:
+            post = model.post_cycles()
+            if limit is None:
+                limit = max(POST_REQUIREMENT, post * 11 // 10) + fuse_cycles
+            self.emit("ready", limit, int(report))
+        else:
+            self.poll(cm.STATUS, cm.ST_WAIT_RELEASE, cm.ST_WAIT_RELEASE, fuse_cycles)
+        model.boot()
+        self.booted = True
+        self.post_running = False
+
+    def release(self):
+        self.write(cm.CTRL, cm.RELEASE)
+
+    def start(self, post_en=0, budget=0, release=True):
+        """Reset with the straps given, then boot (and release)."""
+        self.straps(post_en, budget)
+        self.reset()
+        self.boot()
+        if not post_en and release:
+            self.release()
+
+    def idle(self, cycles):
+        self.emit("idle", cycles)
+
+    # register access over APB
+
+    def write(self, addr, data, strb=0xF, err=None):
+        expected = self.model.write(addr, data, strb)
+        if err is not None and err != expected:
+            raise ModelError(f"{self.name}: write {addr:#x} expects error {expected}")
+        if strb == 0xF:
+            self.emit("wr", addr, data, expected)
+        else:
+            self.emit("wrs", addr, data, strb, expected)
+        return expected
+
+    def read(self, addr, care=None):
+        exp = self.model.read(addr)
+        mask = exp.care if care is None else exp.care & care
+        if exp.high is not None:
+            self.emit("rdr", addr, exp.value, exp.high)
+        else:
+            self.emit("rd", addr, exp.value & mask, mask, exp.err)
+        return exp
+
+    def check_irq(self):
+        self.emit("irq", int(self.model.irq()))
+
+    def check_waves(self):
+        """Macro activity windows before mem_ready_o against the POST waves."""
+        wave_of = {}
+        for i, wave in enumerate(self.model.post_waves()):
+            for m in wave:
+                wave_of[m] = i
+        self.emit("waves", *[wave_of[m] for m in range(self.cfg.num_macros)])
+
+    def read_either(self, addr, first, second):
+        self.emit("rd2", addr, first, second)
+
+    def poll(self, addr, care, value, cycles):
+        self.emit("poll", addr, care, value, cycles)
+
+    def check_regs(self, addrs):
+        for addr in addrs:
+            self.read(addr)
+
+    # software runs
+
+    def configure(self, mask, prog=None, phys=False, stop=False, skip=0, lo=0, hi=4095,
+                  cmp_mask=0):
+        """Write the run registers; prog None selects March C- from the table."""
+        macros = mask if isinstance(mask, int) else sum(1 << m for m in mask)
+        run_cfg = (cm.STOP_ON_FAIL if stop else 0) | (cm.PHYS if phys else 0)
+        if prog is None:
+            run_cfg |= cm.BUILTIN
+        else:
+            if isinstance(prog, str):
+                prog = cm.parse_prog(prog)
+            for i, elem in enumerate(prog):
+                word = elem.word() if isinstance(elem, Elem) else elem
+                self.write(cm.PROG0 + 4 * i, word, err=0)
+        self.write(cm.RUN_CFG, run_cfg, err=0)
+        self.write(cm.MASK, macros, err=0)
+        self.write(cm.SKIP, skip, err=0)
+        self.write(cm.ADDR_LO, lo, err=0)
+        self.write(cm.ADDR_HI, hi, err=0)
+        self.write(cm.CMP_MASK0, cmp_mask & ones(32), err=0)
+        self.write(cm.CMP_MASK1, cmp_mask >> 32 & ones(32), err=0)
+        self.write(cm.CMP_MASK2, cmp_mask >> 64 & ones(9), err=0)
+        for m in range(self.cfg.num_macros):
+            if macros >> m & 1 and m in self.traffic_on:
+                raise ModelError(f"macro {m} carries engine traffic and is in the run")
+
+    def launch(self):
+        """Clear the events, enable the RUN_DONE interrupt and start."""
+        self.write(cm.EVENT, 0x7F)
+        self.write(cm.IRQ_EN, cm.EV_RUN_DONE)
+        if self.write(cm.CTRL, cm.START):
+            raise ModelError(f"{self.name}: START is refused")
+        return self.model.pending["result"]
+
+    def wait_run(self):
+        result = self.model.pending["result"]
+        self.emit("irqwait", result.ops + RUN_LATENCY + IRQ_SLACK)
+        self.model.finish_run()
+        return result
+
+    def run(self, mask, check=True, **kwargs):
+        self.configure(mask, **kwargs)
+        self.launch()
+        result = self.wait_run()
+        if check:
+            self.check_results()
+        return result
+
+    def check_results(self, macros=None):
+        model = self.model
+        self.check_regs([cm.STATUS, cm.EVENT, cm.RUN_FAILS, cm.CAP_INFO, cm.CAP_EXP0,
+                         cm.CAP_EXP1, cm.CAP_EXP2, cm.CAP_READ0, cm.CAP_READ1,
+                         cm.CAP_READ2, cm.MACRO_FAIL])
+        if macros is None:
+            macros = [m for m in range(self.cfg.num_macros) if model.regs[cm.MASK] >> m & 1]
+        for m in macros:
+            self.read(cm.FAIL_CNT0 + 4 * m)
+
+    def wait_idle(self, cycles):
+        """Poll until RUN_BUSY falls, for an aborted run."""
+        self.poll(cm.STATUS, cm.ST_RUN_BUSY, 0, cycles)
+
+    # engine side
+
+    def eng_write(self, m, row, data):
+        self.model.engine_write(m, row, data)
+        self.emit("ewr", m, row, data)
+
+    def eng_read(self, m, row):
+        value = self.model.engine_read(m, row)
+        self.emit("erd", m, row, value)
+        return value
+
+    def traffic(self, m, on=True, seed=1, read_pct=40, write_pct=40, lo=0, hi=None):
+        macro = self.model.macros[m]
+        if hi is None:
+            hi = macro.depth - 1
+        if on:
+            if self.model.pending is not None and m in self.model.pending["macros"]:
+                raise ModelError(f"traffic on macro {m} of the active run")
+            self.traffic_on.add(m)
+            macro.forget(range(lo, hi + 1))
+            self.emit("traffic", m, 1, seed, read_pct, write_pct, lo, hi)
+        else:
+            self.traffic_on.discard(m)
+            self.emit("traffic", m, 0, 0, 0, 0, 0, 0)
+
+    def traffic_check(self):
+        self.emit("trchk")
+
+    # TAP
+
+    def tck(self, half_ps=10000, phase_ps=0):
+        self.emit("tck", half_ps, phase_ps)
+
+    def tap_trst(self):
+        self.tap.reset()
+        self.emit("trst")
+
+    def tap_tms_reset(self):
+        self.tap.reset()
+        self.emit("tapreset")
+
+    def ir(self, code):
+        self.tap.ir = code
+        self.emit("ir", code, IR_CAPTURE)
+
+    def status_expect(self, acc_err=None, snapshot=True):
+        """Expected status segment and care mask."""
+        model = self.model
+        value = 1 << TS_TARGET_READY
+        care = ones(STATUS_SEG) & ~(1 << TS_DIAG_PENDING)
+        if acc_err is None:
+            acc_err = self.tap.acc_err
+        if acc_err is None:
+            care &= ~(1 << TS_ACC_ERR)
+        else:
+            value |= int(acc_err) << TS_ACC_ERR
+        if snapshot:
+            status = model.status()
+            flags = ((model.run_busy, TS_RUN_BUSY), (model.event & cm.EV_RUN_DONE, TS_RUN_DONE),
+                     (status & cm.ST_RUN_FAIL, TS_RUN_FAIL),
+                     (status & cm.ST_POST_BUSY, TS_POST_BUSY),
+                     (model.mem_ready, TS_MEM_READY), (model.post_fail, TS_POST_FAIL),
+                     (model.capture is not None, TS_CAP_VALID),
+                     (model.run_stopped, TS_RUN_STOPPED), (True, TS_SNAP_VALID))
+            for flag, bit in flags:
+                value |= int(bool(flag)) << bit
+            if model.run_busy:
+                care &= ~(1 << TS_RUN_DONE | 1 << TS_RUN_FAIL | 1 << TS_CAP_VALID
+                          | 1 << TS_RUN_STOPPED)
+        else:
+            care &= ones(3)
+        return value, care
+
+    def dr(self, sibs, segments=None, expect=None, poll_bit=None, poll_iter=64):
+        """One DR scan under IJTAG. segments maps a segment name to the value shifted
+        in, expect to (value, care) of its capture."""
+        if self.tap.ir != IR_IJTAG:
+            raise ModelError("DR scan of the SIB network without IJTAG selected")
+        places, length = self.tap.layout()
+        din = 0
+        exp = 0
+        care = 0
+        for i, name in enumerate(("status", "access", "diag")):
+            pos = places["sib_" + name]
+            din |= int(sibs[i]) << pos
+            exp |= int(self.tap.sibs[i]) << pos
+            care |= 1 << pos
+        for name, value in (segments or {}).items():
+            din |= value << places[name]
+        for name, (value, mask) in (expect or {}).items():
+            if name in places:
+                exp |= (value & mask) << places[name]
+                care |= mask << places[name]
+        if poll_bit is None:
+            self.emit("dr", length, din, exp, care)
+        else:
+            segment, bit = poll_bit
+            self.emit("drpoll", length, din, places[segment] + bit, poll_iter, exp, care)
+        self.tap.sibs = list(sibs)
+        return length
+
+    def tap_setup(self, status=True, access=True, diag=False):
+        """Select IJTAG and open the SIBs given."""
+        if self.tap.ir != IR_IJTAG:
+            self.ir(IR_IJTAG)
+        if self.tap.sibs != [status, access, diag]:
+            self.dr([status, access, diag])
+
+    def tap_access(self, addr, data=0, write=False, status_check=False):
+        """One register access through the bridge, polled until BUSY clears."""
+        self.tap_setup(True, True, self.tap.sibs[2])
+        sibs = list(self.tap.sibs)
+        go = 1 | int(write) << 1 | (addr >> 2 & 0x3FF) << 2 | (data & ones(32)) << 12
+        self.dr(sibs, {"access": go})
+        if write:
+            err = self.model.write(addr, data)
+            rdata, rcare = 0, 0
+        else:
+            exp = self.model.read(addr)
+            if exp.high is not None:
+                raise ModelError("range check through the TAP")
+            err = exp.err
+            rdata, rcare = exp.value & exp.care, (0 if err else exp.care)
+            self.tap.last_rdata = rdata
+        self.tap.acc_err = bool(err)
+        self.tap.last_addr = addr >> 2 & 0x3FF
+        status, scare = self.status_expect(snapshot=status_check)
+        access = int(bool(err)) << 1 | self.tap.last_addr << 2 | rdata << 12
+        acare = 3 | 0x3FF << 2 | rcare << 12
+        self.dr(sibs, {"access": 0}, {"status": (status, scare), "access": (access, acare)},
+                poll_bit=("access", 0))
+        return err
+
+    def tap_poll_status(self, bit, iterations=400):
+        """Rescan the status segment until a bit reads zero, then check it whole."""
+        self.tap_setup(True, self.tap.sibs[1], self.tap.sibs[2])
+        status, care = self.status_expect()
+        self.dr(list(self.tap.sibs), {"access": 0} if self.tap.sibs[1] else None,
+                {"status": (status, care)}, poll_bit=("status", bit), poll_iter=iterations)
+
+    def tap_status(self):
+        """Status scan once the snapshot has caught up with the engine domain."""
+        self.emit("tckidle", 16)
+        self.tap_setup(True, self.tap.sibs[1], self.tap.sibs[2])
+        status, care = self.status_expect()
+        self.dr(list(self.tap.sibs), {"access": 0} if self.tap.sibs[1] else None,
+                {"status": (status, care)})
+
+    def diag_expect(self):
+        model = self.model
+        cap = model.capture
+        value = model.run_fails
+        if cap is not None:
+            value |= (cap.read << 16 | cap.expected << 89 | cap.row << 162 | cap.opi << 174
+                      | cap.elem << 176 | cap.macro << 180 | 1 << 185)
+        return value, ones(DIAG_SEG)
+
+    def tap_diag(self):
+        """Open SIB diag, request a snapshot and shift it out."""
+        self.tap_setup(True, False, self.tap.sibs[2])
+        if not self.tap.sibs[2]:
+            self.dr([True, False, True])
+        self.dr([True, False, True])
+        self.emit("tckidle", 32)
+        status, care = self.status_expect()
+        care &= ~(1 << TS_DIAG_PENDING)
+        self.dr([True, False, True], expect={"status": (status, care),
+                                             "diag": self.diag_expect()})
+
+    def dr_raw(self, length, din, expected, care):
+        self.emit("dr", length, din, expected, care)
+
+    def tap_idcode(self):
+        """IDCODE after a TAP reset, then BYPASS."""
+        self.ir(IR_IDCODE)
+        self.dr_raw(32, 0, self.cfg.idcode, ones(32))
+        self.ir(IR_BYPASS)
+        self.dr_raw(8, 0xA5, 0xA5 << 1 & 0xFF, 0xFF)
+        self.ir(0b0110)
+        self.dr_raw(8, 0x3C, 0x3C << 1 & 0xFF, 0xFF)
+
+    def start_at_release(self, cycles=8):
+        """rst_ni pulse; a START over APB and an access launch over the TAP meet the
+        first cycles after the release."""
+        self.tap_setup(True, True, False)
+        places, length = self.tap.layout()
+        din = 1 << places["sib_status"] | 1 << places["sib_access"]
+        din |= (1 | 1 << 1 | (cm.CTRL >> 2) << 2 | cm.START << 12) << places["access"]
+        self.model.reset()
+        self.booted = False
+        self.post_running = bool(self.model.post_en)
+        self.traffic_on.clear()
+        if self.model.write(cm.CTRL, cm.START) != 1:
+            raise ModelError("START at release is not refused by the model")
+        self.tap.acc_err = True
+        self.tap.last_addr = cm.CTRL >> 2
+        self.emit("rstgo", cycles, length, din, cm.CTRL, cm.START)
+
+    def tap_write_trst(self, addr, data, delay_ps, width_ps=2000):
+        """Write over the TAP and pulse TRST delay_ps after the edge into Update-DR."""
+        self.tap_setup(True, True, False)
+        places, length = self.tap.layout()
+        din = 1 << places["sib_status"] | 1 << places["sib_access"]
+        din |= (1 | 1 << 1 | (addr >> 2) << 2 | data << 12) << places["access"]
+        self.emit("trstwr", length, din, delay_ps, width_ps)
+        self.tap.reset()
+        self.tap.acc_err = None
+
+    def tap_status_watch(self, iterations=2000):
+        """Rescan the status segment until RUN_DONE, failing on RUN_DONE with RUN_FAIL
+        clear."""
+        self.tap_setup(True, False, False)
+        places, length = self.tap.layout()
+        din = 1 << places["sib_status"]
+        self.emit("drwatch", length, din, places["status"] + TS_RUN_DONE,
+                  places["status"] + TS_RUN_FAIL, iterations)
+
+
+def load_case(path):
+    spec = importlib.util.spec_from_file_location(
+        "case_" + os.path.basename(path)[:-3], path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def generate(path, out_dir):
+    """Build one case into its stimulus file; returns the Test."""
+    module = load_case(path)
+    name = os.path.basename(path)[:-3]
+    cfg = cm.CFG_SMALL if getattr(module, "SMALL", False) else cm.CFG_DEFAULT
+    test = Test(name, cfg)
+    test.options["random_init"] = getattr(module, "RANDOM_INIT", False)
+    test.options["seed"] = getattr(module, "SEED", 1)
+    module.build(test)
+    with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
+        handle.write(test.text())
+    return test

@@ -1,0 +1,218 @@
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import cmb_model as cm  # noqa: E402
+from cmb_model import Cfg, Macro, Model, Repair  # noqa: E402
+
+# one macro of each class, 4 rows of 4 bits
+TINY = Cfg(1, 1, 1, 4, 4, 4, 4, 4, 4, 2)
+
+
+def tiny_run(setup, prog=None, phys=False, stop=False, skip=0, cmp_mask=0):
+    model = Model(TINY)
+    model.post_en = 0
+    model.reset()
+    model.boot()
+    model.write(cm.CTRL, cm.RELEASE)
+    setup(model.macros[0])
+    run_cfg = (cm.BUILTIN if prog is None else 0) | (cm.PHYS if phys else 0) \
+        | (cm.STOP_ON_FAIL if stop else 0)
+    for i, elem in enumerate(prog or []):
+        assert model.write(cm.PROG0 + 4 * i, elem.word()) == 0
+    for addr, value in ((cm.RUN_CFG, run_cfg), (cm.MASK, 1), (cm.SKIP, skip),
+                        (cm.CMP_MASK0, cmp_mask)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    return model, model.finish_run()
+
+
+def fail_list(result):
+    return [(f.elem, f.opi, f.row, f.col, f.multi) for f in result.fails]
+
+
+def test_march_cm_words():
+    assert [e.word() for e in cm.MARCH_CM] == [0x8, 0x112, 0x92, 0x113, 0x93, 0x2000]
+    assert cm.prog_ops(cm.MARCH_CM) == 10
+    elem = cm.Elem.from_word(0x113)
+    assert elem.down and elem.ops == ((False, 0), (True, 1))
+
+
+def test_backgrounds():
+    assert cm.test_word(cm.BG_SOLID, 1, 0, 4) == 0b1111
+    assert cm.test_word(cm.BG_CHECKER, 0, 0, 4) == 0b1010
+    assert cm.test_word(cm.BG_CHECKER, 0, 1, 4) == 0b0101
+    assert cm.test_word(cm.BG_ROW, 0, 3, 4) == 0b1111
+    assert cm.test_word(cm.BG_COL, 1, 2, 5) == 0b10101
+
+
+def test_column_shift():
+    macro = Macro(0, 4, 8)
+    assert macro.shift(0x80) == 0x180
+    macro.repair = Repair(col_valid=1, col=3)
+    assert macro.shift(0xAA) == 0x15A
+    assert macro.unshift(0x15A) == 0xAA
+    macro.repair = Repair(col_valid=1, col=8)
+    assert macro.shift(0x80) == 0x180
+    assert macro.unshift(0x0FF) == 0xFF
+
+
+def test_stuck_at():
+    model, result = tiny_run(lambda m: m.add_stuck(2, 1, 1))
+    assert fail_list(result) == [(1, 0, 2, 1, False), (3, 0, 2, 1, False),
+                                 (5, 0, 2, 1, False)]
+    assert result.fails[0].seq == 8
+    assert model.read(cm.RUN_FAILS).value == 3
+    assert model.read(cm.CAP_INFO).value == 1 << 31 | 2 << 12 | 1 << 5
+    assert model.read(cm.CAP_READ0).value == 0b0010
+    assert model.read(cm.FAIL_CNT0).value == 3
+    assert model.read(cm.MACRO_FAIL).value == 1
+
+
+def test_stuck_spare_column_only_physical():
+    _, result = tiny_run(lambda m: m.add_stuck(0, 4, 1))
+    assert not result.fails
+    _, result = tiny_run(lambda m: m.add_stuck(0, 4, 1), phys=True)
+    assert [(f.row, f.col) for f in result.fails] == [(0, 4)] * 3
+
+
+def test_transition():
+    _, result = tiny_run(lambda m: m.add_transition(1, 0, 1))
+    assert fail_list(result) == [(2, 0, 1, 0, False), (4, 0, 1, 0, False)]
+    _, result = tiny_run(lambda m: m.add_transition(3, 2, 0))
+    assert fail_list(result) == [(3, 0, 3, 2, False), (5, 0, 3, 2, False)]
+
+
+def test_coupling_within_word():
+    # the write of 1111 raises bit 0, which then inverts bit 1 of the same word
+    _, result = tiny_run(lambda m: m.add_coupling(0, 0, 0, 1, 0, 0))
+    assert fail_list(result) == [(2, 0, 0, 1, False), (4, 0, 0, 1, False)]
+
+
+def test_coupling_across_words():
+    # row 3 falling in element 2 sets bit 2 of row 0, which element 3 reads first
+    _, result = tiny_run(lambda m: m.add_coupling(3, 0, 0, 2, 1, 2))
+    assert fail_list(result) == [(3, 0, 0, 2, False)]
+
+
+def test_address_decoder():
+    _, result = tiny_run(lambda m: m.add_addr_alias(1, 2))
+    assert fail_list(result) == [(1, 0, 2, 0, True), (2, 0, 2, 0, True),
+                                 (3, 0, 1, 0, True), (4, 0, 1, 0, True)]
+
+
+def test_compare_mask_and_column_report():
+    _, result = tiny_run(lambda m: m.add_stuck(2, 1, 1), cmp_mask=0b0010)
+    assert not result.fails
+
+    def repaired(macro):
+        macro.repair = Repair(col_valid=1, col=0)
+        macro.add_stuck(2, 2, 1)
+    _, result = tiny_run(repaired)
+    assert [(f.row, f.col) for f in result.fails] == [(2, 2)] * 3
+    assert result.fails[0].read == 0b0010
+
+
+def test_stop_on_fail():
+    model, result = tiny_run(lambda m: m.add_stuck(2, 1, 1), stop=True, skip=1)
+    assert result.stopped and result.capture.elem == 3
+    assert model.read(cm.RUN_FAILS).value == 2
+    assert model.status() & cm.ST_RUN_STOPPED
+    count = model.read(cm.FAIL_CNT0)
+    assert (count.value, count.high) == (2, 3)
+    assert 2 in model.macros[0].unknown
+    model, result = tiny_run(lambda m: m.add_stuck(2, 1, 1), stop=True, skip=3)
+    assert not result.stopped and result.capture is None
+    assert model.read(cm.RUN_FAILS).value == 3
+    assert not model.status() & cm.ST_CAP_VALID
+
+
+def test_fail_order_and_mixed_depth():
+    model = Model(cm.CFG_DEFAULT)
+    model.post_en = 0
+    model.reset()
+    model.boot()
+    model.macros[20].add_stuck(511, 0, 1)
+    model.macros[0].add_stuck(511, 3, 1)
+    model.macros[16].add_stuck(700, 3, 1)
+    result = model.march([0, 16, 20], cm.MARCH_CM, False, 0, 2047, 0, False, 0, False)
+    assert [f.macro for f in result.fails[:3]] == [0, 20, 16]
+    assert result.fails[0].seq == result.fails[1].seq
+    assert result.ops == 20480
+
+
+def test_physical_spare_rows():
+    model = Model(TINY)
+    macro = model.macros[1]
+    macro.force_spare(1, 3, 1)
+    result = model.march([1], cm.MARCH_CM, True, 0, 4095, 0, False, 0, False)
+    assert [(f.row, f.col) for f in result.fails] == [(5, 3)] * 3
+
+
+def test_fuse_checks():
+    accepted, dropped = cm.fuse_check(Repair(1, 600, 1, 3, 1, 37).word(), 0, 512, 36)
+    assert dropped and accepted == Repair(0, 0, 1, 3, 0, 0)
+    accepted, dropped = cm.fuse_check(Repair(1, 7, 1, 7, 1, 36).word(), 0, 512, 36)
+    assert dropped and accepted == Repair(1, 7, 0, 0, 1, 36)
+    accepted, dropped = cm.fuse_check(Repair(1, 7, 0, 0, 0, 0).word(), 1, 512, 36)
+    assert dropped and accepted == Repair()
+    accepted, dropped = cm.fuse_check(Repair(0, 0, 1, 511, 1, 0).word(), 0, 512, 36)
+    assert not dropped and accepted.word() == Repair(0, 0, 1, 511, 1, 0).word()
+
+
+def test_register_rules():
+    model = Model(cm.CFG_DEFAULT)
+    model.post_en = 1
+    model.post_budget = 12
+    model.reset()
+    assert model.regs[cm.BUDGET] == 8
+    assert model.write(cm.PROG0, 1) == 1
+    assert model.write(cm.MASK, 1) == 0
+    assert model.write(cm.CTRL, cm.START) == 1
+    model.boot()
+    assert model.write(cm.MASK, 0x1FF) == 1
+    assert model.write(cm.BUDGET, 0) == 1
+    assert model.write(cm.BUDGET, 9) == 1
+    assert model.write(cm.SKIP, 1, strb=0x7) == 1
+    assert model.read(0x064).err == 1
+    assert model.write(cm.ADDR_LO, 2048) == 0
+    assert model.write(cm.CTRL, cm.START | cm.LOCK) == 1
+    assert model.read(cm.CTRL).value == 0
+    assert model.event & cm.EV_CMD_REJECT
+
+
+def test_post_waves():
+    model = Model(cm.CFG_DEFAULT)
+    waves = model.post_waves(3)
+    assert len(waves) == 8 and waves[5] == [15, 16, 17]
+    assert model.post_cycles(8) == 51200
+
+
+def test_full_post_speed():
+    model = Model(cm.CFG_DEFAULT)
+    model.reset()
+    start = time.time()
+    model.boot()
+    assert time.time() - start < 10
+    assert model.mem_ready and not model.post_fail
+    assert model.event == cm.EV_POST_DONE
+
+
+def main():
+    tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_")]
+    failed = 0
+    for name, fn in tests:
+        try:
+            fn()
+            print(f"PASS {name}")
+        except AssertionError as error:
+            failed += 1
+            print(f"FAIL {name}: {error}")
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,107 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
+VERDICT = re.compile(r"^(PASS|FAIL) (\S+?)(?::| \(|$)")
+
+
+def known_failures():
+    names = {}
+    if os.path.exists(KNOWN):
+        with open(KNOWN) as handle:
+            for line in handle:
+                line = line.split("#", 1)[0].strip()
+                if line:
+                    name, _, reason = line.partition(" ")
+                    names[name] = reason.strip()
+    return names
+
+
+def suites(args):
+    sim_tb = args.sim_tb
+    build = args.build
+    vl = args.verilator
+    jobs = str(args.jobs)
+    return [
+        ("units sim", [sys.executable, "dv/run_units.py", "--sim", "sim", "--sim-cmd", sim_tb,
+                       "--build", f"{build}/units", "--jobs", jobs]),
+        ("top sim", [sys.executable, "dv/run_tests.py", "--sim", "sim", "--sim-cmd",
+                     sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
+                     f"{build}/top_sim", "--jobs", jobs]),
+        ("units verilator", [sys.executable, "dv/run_units.py", "--sim", "verilator",
+                             "--verilator", vl, "--build", f"{build}/units", "--jobs", jobs]),
+        ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
+                           "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", jobs]),
+        ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb, "--build",
+                       f"{build}/bira_maps"]),
+    ]
+
+
+def run_suite(name, cmd, log):
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        return name, result.returncode, handle.read()
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run every test suite.")
+    parser.add_argument("--sim-tb", required=True)
+    parser.add_argument("--sim-random", required=True)
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--build", default="build/test")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", nargs="*", default=[])
+    args = parser.parse_args()
+    os.makedirs(os.path.join(ROOT, args.build), exist_ok=True)
+    known = known_failures()
+    chosen = [s for s in suites(args) if not args.only or s[0] in args.only]
+    passed = failed = expected = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
+        futures = []
+        for name, cmd in chosen:
+            log = os.path.join(ROOT, args.build, name.replace(" ", "_") + ".log")
+            futures.append(pool.submit(run_suite, name, cmd, log))
+        for future in futures:
+            name, code, text = future.result()
+            print(f"== {name}")
+            counted = False
+            for line in text.splitlines():
+                match = VERDICT.match(line)
+                if match:
+                    tag = match.group(2)
+                    if match.group(1) == "PASS":
+                        passed += 1
+                    elif tag in known:
+                        expected += 1
+                        print(f"KNOWN {line}  [{known[tag]}]")
+                    else:
+                        failed += 1
+                        print(line)
+                    counted = True
+                elif re.search(r"agreement|cycles|requirement", line):
+                    print(line)
+            if not counted or (code != 0 and not text.strip()):
+                failed += 1
+                print(f"FAIL {name}: suite ran no test or could not run (exit {code})")
+                print("\n".join(text.splitlines()[-15:]))
+            elif code != 0 and CLOSING.search(text) is None:
+                failed += 1
+                print(f"FAIL {name}: exit {code}")
+                print("\n".join(text.splitlines()[-15:]))
+    if expected:
+        print(f"known failures, listed in the README: {expected}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

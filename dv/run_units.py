@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# name, file list, top, pass line, defines of the variants, seeds
+UNITS = [
+    ("models", "dv/tb/tb_models.f", "tb", r"TEST models PASS", [[]], [1]),
+    ("collar", "dv/tb/tb_collar.f", "tb_collar", r"tb_collar: all checks passed", [[]], [1, 2]),
+    ("collar_remap", "dv/formal/collar/tb_collar_remap.f", "tb_collar_remap",
+     r"TEST tb_collar_remap PASS", [[]], [1]),
+    ("march", "dv/tb/tb_march.f", "tb", r"errors? *[:=]? *0\b|0 errors", [[], ["TB_CFG_DEFAULT"]], [1]),
+    ("repair", "dv/tb/tb_repair.f", "tb", r"tb_repair: PASS", [[], ["CMB_SMALL"]], [1, 2]),
+    ("sched", "dv/tb/tb_sched.f", "tb", r"tb_sched: PASS", [[], ["CMB_SMALL"]], [1, 2]),
+    ("access", "dv/tb/tb_access.f", "tb", r"tb_access: \d+ passed, 0 failed", [[]], [1]),
+    ("bira", "dv/tb/tb_bira.f", "tb", r"tb_bira: PASS", [[]], [1]),
+    ("tt", "dv/tb/tb_tt.f", "tb", r"tb_tt: all checks passed", [[]], [1, 2]),
+]
+
+FAIL = re.compile(r"\bFAIL(ED)?\b|%Error|\bError\b|[Aa]ssertion failed")
+
+
+def flat_list(path, out):
+    """Rewrites a file list with paths from the repository root."""
+    base = os.path.dirname(os.path.join(ROOT, path))
+    lines = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for raw in handle:
+            line = raw.strip()
+            if not line or line.startswith("//") or line.startswith("#"):
+                continue
+            if line.startswith("-F "):
+                sub = os.path.relpath(os.path.join(base, line[3:].strip()), ROOT)
+                lines.append("-F " + os.path.join(ROOT, sub))
+            elif line.startswith("-") or line.startswith("+"):
+                if line.startswith("+incdir+"):
+                    inc = line[len("+incdir+"):]
+                    lines.append("+incdir+" + resolve(base, inc))
+                else:
+                    lines.append(line)
+            else:
+                lines.append(resolve(base, line))
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def resolve(base, name):
+    if name.startswith("../") or name.startswith("./"):
+        return os.path.normpath(os.path.join(base, name))
+    rooted = os.path.join(ROOT, name)
+    if os.path.exists(rooted):
+        return rooted
+    return os.path.normpath(os.path.join(base, name))
+
+
+def run(cmd, log, cwd, timeout):
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(cmd, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+            code = result.returncode
+        except subprocess.TimeoutExpired:
+            handle.write("\nwall-clock time-out\n")
+            code = -1
+    with open(log) as handle:
+        return code, handle.read()
+
+
+def judge(code, text, pattern):
+    if code != 0:
+        return f"exit {code}"
+    bad = [line for line in text.splitlines() if FAIL.search(line)
+           and not re.search(r"\b0 failed|0 errors", line)]
+    if bad:
+        return bad[0].strip()[:160]
+    if not re.search(pattern, text):
+        return "no pass line"
+    return None
+
+
+def one_job(args, unit, defines, seed):
+    name, flist, top, pattern, _, _ = unit
+    tag = "_".join([name] + [d.lower() for d in defines] + [f"s{seed}"])
+    work = os.path.join(args.build, args.sim, tag)
+    os.makedirs(work, exist_ok=True)
+    flat = os.path.join(work, "files.f")
+    flat_list(flist, flat)
+    defs = [f"+define+{d}" for d in defines]
+    log = os.path.join(work, "run.log")
+    if args.sim == "verilator":
+        build = [*shlex.split(args.verilator), "--binary", "--timing", "--assert", "-Wno-fatal",
+                 "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
+                 "-Mdir", os.path.join(work, "obj"), "-o", "vtb", "-f", flat, "--top-module",
+                 top, *defs]
+        code, text = run(build, os.path.join(work, "build.log"), ROOT, args.timeout)
+        if code != 0:
+            return tag, f"Verilator build failed, see {os.path.join(work, 'build.log')}"
+        cmd = [os.path.join(work, "obj", "vtb"), f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", f"+seed={seed}"]
+    else:
+        cmd = shlex.split(args.sim_cmd.format(filelist=flat, top=top, seed=seed)) + defs
+        cmd.append(f"+seed={seed}")
+    code, text = run(cmd, log, ROOT, args.timeout)
+    verdict = judge(code, text, pattern)
+    return tag, verdict if verdict is None else f"{verdict} (see {log})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the unit testbenches.")
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--sim", choices=("sim", "verilator"), default="sim")
+    parser.add_argument("--sim-cmd", default="")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "units"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.sim == "sim" and not args.sim_cmd:
+        sys.exit("run_units: --sim-cmd is required for the simulator of record")
+    units = [u for u in UNITS if not args.units or u[0] in args.units]
+    jobs = [(u, d, s) for u in units for d in u[4] for s in u[5]]
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(one_job, args, *job) for job in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            tag, verdict = future.result()
+            if verdict is None:
+                passed += 1
+                print(f"PASS {tag}", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL {tag}: {verdict}", flush=True)
+    print(f"units ({args.sim}): {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,923 @@
+module tb_top;
+
+  timeunit 1ps; timeprecision 1ps;
+
+`ifdef CMB_SMALL
+  localparam cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_SMALL;
+`else
+  localparam cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT;
+`endif
+
+  localparam int unsigned NH = CFG.num_hist;
+  localparam int unsigned NS = CFG.num_hash;
+  localparam int unsigned NF = CFG.num_huff;
+  localparam int unsigned NM = NH + NS + NF;
+  localparam int unsigned HD = CFG.hist_depth;
+  localparam int unsigned SD = CFG.hash_depth;
+  localparam int unsigned FD = CFG.huff_depth;
+  localparam int unsigned HW = CFG.hist_width;
+  localparam int unsigned SW = CFG.hash_width;
+  localparam int unsigned FW = CFG.huff_width;
+  localparam int unsigned HAW = cmb_pkg::addr_width(HD);
+  localparam int unsigned SAW = cmb_pkg::addr_width(SD);
+  localparam int unsigned FAW = cmb_pkg::addr_width(FD);
+  localparam int unsigned NSTREAM = cmb_pkg::NUM_STREAMS_MAX;
+  localparam int unsigned CLK_HALF_PS = 1042;
+  localparam int unsigned POST_REQUIREMENT = 56000;
+  localparam int unsigned NARGS = 12;
+  localparam int unsigned MAX_SCAN = 1024;
+
+  // clock and run bookkeeping
+  logic clk;
+  logic rst_n;
+  logic post_en;
+  logic [3:0] post_budget;
+  longint cycle;
+  longint release_cycle;
+  longint max_cycles;
+  int unsigned errors;
+  int unsigned command_count;
+  string test_name;
+  string first_error;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF_PS) clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // dut ports
+  logic tck;
+  logic trst_n;
+  logic tms;
+  logic tdi;
+  logic tdo;
+  logic tdo_oe;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic fuse_req;
+  logic [4:0] fuse_addr;
+  logic fuse_ack;
+  logic [31:0] fuse_data;
+  logic fuse_err;
+
+  logic qsc_req;
+  logic [NSTREAM-1:0] qsc_streams;
+  logic qsc_tables;
+  logic [NSTREAM-1:0] stream_live;
+  logic [NM-1:0] ecc_ce;
+  logic [NM-1:0] ecc_ue;
+  logic mem_ready;
+  logic mce;
+  logic [NSTREAM-1:0] stream_fence;
+  logic [NSTREAM-1:0] job_retry;
+  logic irq;
+
+  logic [NH-1:0] eng_hist_re;
+  logic [NH-1:0][HAW-1:0] eng_hist_raddr;
+  logic [NH-1:0][HW-1:0] eng_hist_rdata;
+  logic [NH-1:0] eng_hist_we;
+  logic [NH-1:0][HAW-1:0] eng_hist_waddr;
+  logic [NH-1:0][HW-1:0] eng_hist_wdata;
+  logic [NS-1:0] eng_hash_cs;
+  logic [NS-1:0] eng_hash_we;
+  logic [NS-1:0][SAW-1:0] eng_hash_addr;
+  logic [NS-1:0][SW-1:0] eng_hash_wdata;
+  logic [NS-1:0][SW-1:0] eng_hash_rdata;
+  logic [NF-1:0] eng_huff_cs;
+  logic [NF-1:0] eng_huff_we;
+  logic [NF-1:0][FAW-1:0] eng_huff_addr;
+  logic [NF-1:0][FW-1:0] eng_huff_wdata;
+  logic [NF-1:0][FW-1:0] eng_huff_rdata;
+
+  logic [NH-1:0] mem_hist_re;
+  logic [NH-1:0][HAW-1:0] mem_hist_raddr;
+  logic [NH-1:0][HW:0] mem_hist_rdata;
+  logic [NH-1:0] mem_hist_we;
+  logic [NH-1:0][HAW-1:0] mem_hist_waddr;
+  logic [NH-1:0][HW:0] mem_hist_wdata;
+  logic [NS-1:0] mem_hash_cs;
+  logic [NS-1:0] mem_hash_we;
+  logic [NS-1:0][SAW-1:0] mem_hash_addr;
+  logic [NS-1:0][SW:0] mem_hash_wdata;
+  logic [NS-1:0][SW:0] mem_hash_rdata;
+  logic [NF-1:0] mem_huff_cs;
+  logic [NF-1:0] mem_huff_we;
+  logic [NF-1:0][FAW-1:0] mem_huff_addr;
+  logic [NF-1:0][FW:0] mem_huff_wdata;
+  logic [NF-1:0][FW:0] mem_huff_rdata;
+
+  cmb_top #(
+      .CFG(CFG)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .tck_i(tck),
+      .trst_ni(trst_n),
+      .post_en_i(post_en),
+      .post_budget_i(post_budget),
+      .tms_i(tms),
+      .tdi_i(tdi),
+      .tdo_o(tdo),
+      .tdo_oe_o(tdo_oe),
+      .psel_i(psel),
+      .penable_i(penable),
+      .pwrite_i(pwrite),
+      .paddr_i(paddr),
+      .pwdata_i(pwdata),
+      .pstrb_i(pstrb),
+      .pprot_i(pprot),
+      .prdata_o(prdata),
+      .pready_o(pready),
+      .pslverr_o(pslverr),
+      .fuse_req_o(fuse_req),
+      .fuse_addr_o(fuse_addr),
+      .fuse_ack_i(fuse_ack),
+      .fuse_data_i(fuse_data),
+      .fuse_err_i(fuse_err),
+      .qsc_req_o(qsc_req),
+      .qsc_streams_o(qsc_streams),
+      .qsc_tables_o(qsc_tables),
+      .qsc_ack_i(1'b0),
+      .stream_live_i(stream_live),
+      .ecc_ce_i(ecc_ce),
+      .ecc_ue_i(ecc_ue),
+      .mem_ready_o(mem_ready),
+      .mce_o(mce),
+      .stream_fence_o(stream_fence),
+      .job_retry_o(job_retry),
+      .irq_o(irq),
+      .eng_hist_re_i(eng_hist_re),
+      .eng_hist_raddr_i(eng_hist_raddr),
+      .eng_hist_rdata_o(eng_hist_rdata),
+      .eng_hist_we_i(eng_hist_we),
+      .eng_hist_waddr_i(eng_hist_waddr),
+      .eng_hist_wdata_i(eng_hist_wdata),
+      .eng_hash_cs_i(eng_hash_cs),
+      .eng_hash_we_i(eng_hash_we),
+      .eng_hash_addr_i(eng_hash_addr),
+      .eng_hash_wdata_i(eng_hash_wdata),
+      .eng_hash_rdata_o(eng_hash_rdata),
+      .eng_huff_cs_i(eng_huff_cs),
+      .eng_huff_we_i(eng_huff_we),
+      .eng_huff_addr_i(eng_huff_addr),
+      .eng_huff_wdata_i(eng_huff_wdata),
+      .eng_huff_rdata_o(eng_huff_rdata),
+      .mem_hist_re_o(mem_hist_re),
+      .mem_hist_raddr_o(mem_hist_raddr),
+      .mem_hist_rdata_i(mem_hist_rdata),
+      .mem_hist_we_o(mem_hist_we),
+      .mem_hist_waddr_o(mem_hist_waddr),
+      .mem_hist_wdata_o(mem_hist_wdata),
+      .mem_hash_cs_o(mem_hash_cs),
+      .mem_hash_we_o(mem_hash_we),
+      .mem_hash_addr_o(mem_hash_addr),
+      .mem_hash_wdata_o(mem_hash_wdata),
+      .mem_hash_rdata_i(mem_hash_rdata),
+      .mem_huff_cs_o(mem_huff_cs),
+      .mem_huff_we_o(mem_huff_we),
+      .mem_huff_addr_o(mem_huff_addr),
+      .mem_huff_wdata_o(mem_huff_wdata),
+      .mem_huff_rdata_i(mem_huff_rdata)
+  );
+
+  // drivers and the fuse box
+  cmb_apb_driver u_apb (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .psel_o(psel),
+      .penable_o(penable),
+      .pwrite_o(pwrite),
+      .paddr_o(paddr),
+      .pwdata_o(pwdata),
+      .pstrb_o(pstrb),
+      .pprot_o(pprot),
+      .prdata_i(prdata),
+      .pready_i(pready),
+      .pslverr_i(pslverr)
+  );
+
+  cmb_tap_driver #(
+      .HALF_PERIOD_PS(10000)
+  ) u_tap (
+      .tck_o  (tck),
+      .trst_no(trst_n),
+      .tms_o  (tms),
+      .tdi_o  (tdi),
+      .tdo_i  (tdo)
+  );
+
+  cmb_fuse_model #(
+      .NM(NM)
+  ) u_fuse (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (fuse_req),
+      .addr_i(fuse_addr),
+      .ack_o (fuse_ack),
+      .data_o(fuse_data),
+      .err_o (fuse_err)
+  );
+
+  // command dispatch to the macro generate blocks
+  typedef enum int {
+    OP_STUCK,
+    OP_TRANSITION,
+    OP_COUPLING,
+    OP_ALIAS,
+    OP_CLEAR,
+    OP_POKE,
+    OP_TRAFFIC_START,
+    OP_TRAFFIC_STOP,
+    OP_FORCE0,
+    OP_FORCE1,
+    OP_RELEASE
+  } macro_op_e;
+
+  event macro_event;
+  macro_op_e macro_op;
+  int unsigned macro_sel;
+  logic [255:0] arg[NARGS];
+
+  int unsigned traffic_errors[NM];
+  int unsigned traffic_checked[NM];
+  logic [NM-1:0] traffic_on;
+
+  // directed engine accesses, merged with the traffic models
+  logic [NM-1:0] dir_re;
+  logic [NM-1:0] dir_we;
+  logic [NM-1:0][11:0] dir_addr;
+  logic [NM-1:0][127:0] dir_wdata;
+
+  // first and last macro access of each macro before mem_ready_o
+  longint first_access[NM];
+  longint last_access[NM];
+  logic [NM-1:0] mem_active;
+
+  `define CMB_FAULT_DISPATCH(INDEX, PW) \
+  always @(macro_event) begin \
+    if (macro_sel == (INDEX)) begin \
+      case (macro_op) \
+        OP_STUCK: u_mem.add_stuck(int'(arg[1]), int'(arg[2]), arg[3][0]); \
+        OP_TRANSITION: u_mem.add_transition(int'(arg[1]), int'(arg[2]), arg[3][0]); \
+        OP_COUPLING: \
+          u_mem.add_coupling(int'(arg[1]), int'(arg[2]), int'(arg[3]), int'(arg[4]), \
+                             int'(arg[5]), int'(arg[6])); \
+        OP_ALIAS: u_mem.add_addr_alias(int'(arg[1]), int'(arg[2])); \
+        OP_CLEAR: u_mem.clear_faults(); \
+        OP_POKE: u_mem.poke(int'(arg[1]), arg[2][PW-1:0]); \
+        OP_TRAFFIC_START: begin \
+          u_eng.start(int'(arg[2]), int'(arg[3]), int'(arg[4]), int'(arg[5]), int'(arg[6])); \
+          traffic_on[INDEX] = 1'b1; \
+        end \
+        OP_TRAFFIC_STOP: begin \
+          u_eng.stop(); \
+          traffic_on[INDEX] = 1'b0; \
+        end \
+        default: ; \
+      endcase \
+    end \
+  end \
+  always @(posedge clk) begin \
+    traffic_errors[INDEX] <= u_eng.errors(); \
+    traffic_checked[INDEX] <= u_eng.reads_checked(); \
+  end
+
+  `define CMB_SPARE_FORCE(INDEX, PW, PATH) \
+  for (genvar k = 0; k < 2; k++) begin : g_row \
+    for (genvar b = 0; b < (PW); b++) begin : g_bit \
+      always @(macro_event) begin \
+        if (macro_sel == (INDEX) && arg[1] == k && arg[2] == b) begin \
+          if (macro_op == OP_FORCE0) force PATH.u_spare.rows_q[k][b] = 1'b0; \
+          else if (macro_op == OP_FORCE1) force PATH.u_spare.rows_q[k][b] = 1'b1; \
+          else if (macro_op == OP_RELEASE) release PATH.u_spare.rows_q[k][b]; \
+        end \
+      end \
+    end \
+  end
+
+  // history macros
+  for (genvar i = 0; i < NH; i++) begin : g_hist
+    logic [HW-1:0] traffic_wdata;
+    logic [HAW-1:0] traffic_raddr;
+    logic [HAW-1:0] traffic_waddr;
+    logic traffic_re;
+    logic traffic_we;
+
+    cmb_sram_2p_model #(
+        .DEPTH(HD),
+        .PW(HW + 1),
+        .AW(HAW)
+    ) u_mem (
+        .clk_i(clk),
+        .re_i(mem_hist_re[i]),
+        .raddr_i(mem_hist_raddr[i]),
+        .rdata_o(mem_hist_rdata[i]),
+        .we_i(mem_hist_we[i]),
+        .waddr_i(mem_hist_waddr[i]),
+        .wdata_i(mem_hist_wdata[i])
+    );
+
+    cmb_eng_2p_model #(
+        .DEPTH(HD),
+        .W(HW),
+        .AW(HAW)
+    ) u_eng (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .re_o(traffic_re),
+        .raddr_o(traffic_raddr),
+        .rdata_i(eng_hist_rdata[i]),
+        .we_o(traffic_we),
+        .waddr_o(traffic_waddr),
+        .wdata_o(traffic_wdata)
+    );
+
+    assign eng_hist_re[i] = traffic_re | dir_re[i];
+    assign eng_hist_raddr[i] = dir_re[i] ? HAW'(dir_addr[i]) : traffic_raddr;
+    assign eng_hist_we[i] = traffic_we | dir_we[i];
+    assign eng_hist_waddr[i] = dir_we[i] ? HAW'(dir_addr[i]) : traffic_waddr;
+    assign eng_hist_wdata[i] = dir_we[i] ? HW'(dir_wdata[i]) : traffic_wdata;
+    assign mem_active[i] = mem_hist_re[i] | mem_hist_we[i];
+
+    `CMB_FAULT_DISPATCH(i, HW + 1)
+    `CMB_SPARE_FORCE(i, HW + 1, dut.g_hist[i].u_collar)
+  end
+
+  // hash head macros
+  for (genvar i = 0; i < NS; i++) begin : g_hash
+    logic [SW-1:0] traffic_wdata;
+    logic [SAW-1:0] traffic_addr;
+    logic traffic_cs;
+    logic traffic_we;
+
+    cmb_sram_1p_model #(
+        .DEPTH(SD),
+        .PW(SW + 1),
+        .AW(SAW)
+    ) u_mem (
+        .clk_i(clk),
+        .cs_i(mem_hash_cs[i]),
+        .we_i(mem_hash_we[i]),
+        .addr_i(mem_hash_addr[i]),
+        .wdata_i(mem_hash_wdata[i]),
+        .rdata_o(mem_hash_rdata[i])
+    );
+
+    cmb_eng_1p_model #(
+        .DEPTH(SD),
+        .W(SW),
+        .AW(SAW)
+    ) u_eng (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .cs_o(traffic_cs),
+        .we_o(traffic_we),
+        .addr_o(traffic_addr),
+        .wdata_o(traffic_wdata),
+        .rdata_i(eng_hash_rdata[i])
+    );
+
+    assign eng_hash_cs[i] = traffic_cs | dir_re[NH+i] | dir_we[NH+i];
+    assign eng_hash_we[i] = dir_re[NH+i] ? 1'b0 : (traffic_we | dir_we[NH+i]);
+    assign eng_hash_addr[i] = (dir_re[NH+i] | dir_we[NH+i]) ? SAW'(dir_addr[NH+i]) : traffic_addr;
+    assign eng_hash_wdata[i] = dir_we[NH+i] ? SW'(dir_wdata[NH+i]) : traffic_wdata;
+    assign mem_active[NH+i] = mem_hash_cs[i];
+
+    `CMB_FAULT_DISPATCH(NH + i, SW + 1)
+    `CMB_SPARE_FORCE(NH + i, SW + 1, dut.g_hash[i].u_collar)
+  end
+
+  // Huffman macros
+  for (genvar i = 0; i < NF; i++) begin : g_huff
+    logic [FW-1:0] traffic_wdata;
+    logic [FAW-1:0] traffic_addr;
+    logic traffic_cs;
+    logic traffic_we;
+
+    cmb_sram_1p_model #(
+        .DEPTH(FD),
+        .PW(FW + 1),
+        .AW(FAW)
+    ) u_mem (
+        .clk_i(clk),
+        .cs_i(mem_huff_cs[i]),
+        .we_i(mem_huff_we[i]),
+        .addr_i(mem_huff_addr[i]),
+        .wdata_i(mem_huff_wdata[i]),
+        .rdata_o(mem_huff_rdata[i])
+    );
+
+    cmb_eng_1p_model #(
+        .DEPTH(FD),
+        .W(FW),
+        .AW(FAW)
+    ) u_eng (
+        .clk_i(clk),
+        .rst_ni(rst_n),
+        .cs_o(traffic_cs),
+        .we_o(traffic_we),
+        .addr_o(traffic_addr),
+        .wdata_o(traffic_wdata),
+        .rdata_i(eng_huff_rdata[i])
+    );
+
+    assign eng_huff_cs[i] = traffic_cs | dir_re[NH+NS+i] | dir_we[NH+NS+i];
+    assign eng_huff_we[i] = dir_re[NH+NS+i] ? 1'b0 : (traffic_we | dir_we[NH+NS+i]);
+    assign eng_huff_addr[i] = (dir_re[NH+NS+i] | dir_we[NH+NS+i]) ?
+        FAW'(dir_addr[NH+NS+i]) : traffic_addr;
+    assign eng_huff_wdata[i] = dir_we[NH+NS+i] ? FW'(dir_wdata[NH+NS+i]) : traffic_wdata;
+    assign mem_active[NH+NS+i] = mem_huff_cs[i];
+
+    `CMB_FAULT_DISPATCH(NH + NS + i, FW + 1)
+    `CMB_SPARE_FORCE(NH + NS + i, FW + 1, dut.g_huff[i].u_collar)
+  end
+
+  // access window of each macro during POST
+  always @(posedge clk) begin
+    if (rst_n && !mem_ready) begin
+      for (int m = 0; m < NM; m++) begin
+        if (mem_active[m]) begin
+          if (first_access[m] < 0) first_access[m] = longint'(cycle);
+          last_access[m] = longint'(cycle);
+        end
+      end
+    end
+  end
+
+  // ports held quiet while rst_ni is low
+  always @(posedge clk) begin
+    if (rst_n === 1'b0 && cycle > 2) begin
+      if (pready !== 1'b0) fail("pready_o is not low while rst_ni is low");
+      if (mem_active !== '0)
+        fail($sformatf("macro ports %h active while rst_ni is low", mem_active));
+      if (eng_hist_rdata !== '0 || eng_hash_rdata !== '0 || eng_huff_rdata !== '0) begin
+        fail("engine read data is not zero while rst_ni is low");
+      end
+      if (fuse_req !== 1'b0) fail("fuse_req_o is high while rst_ni is low");
+    end
+  end
+
+  // cycle trace of the bus ports, +trace
+  bit trace;
+
+  always @(negedge clk) begin
+    if (trace) begin
+      $display(
+          "%0d rst %b apb %b%b%b %h %h ready %b err %b rdata %h fuse %b %0d %b irq %b ready %b",
+          cycle, rst_n, psel, penable, pwrite, paddr, pwdata, pready, pslverr, prdata, fuse_req,
+          fuse_addr, fuse_ack, irq, mem_ready);
+    end
+  end
+
+  // checks
+  function automatic void fail(string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    $display("ERROR %0t ps, command %0d: %s", $time, command_count, what);
+  endfunction
+
+  function automatic void check_value(logic [255:0] seen, logic [255:0] expected,
+                                      logic [255:0] care, string what);
+    if (((seen ^ expected) & care) !== '0) begin
+      fail($sformatf("%s: expected %h care %h seen %h", what, expected, care, seen));
+    end
+  endfunction
+
+  // commands
+  int fd;
+
+  function automatic bit read_args(int n);
+    for (int i = 0; i < n; i++) begin
+      if ($fscanf(fd, "%h", arg[i]) != 1) begin
+        fail("stimulus ends inside a command");
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic dispatch(macro_op_e op, int unsigned macro);
+    macro_op  = op;
+    macro_sel = macro;
+    ->macro_event;
+    #1;
+  endtask
+
+  task automatic reset_pulse(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int m = 0; m < NM; m++) begin
+      if (traffic_on[m]) dispatch(OP_TRAFFIC_STOP, m);
+      first_access[m] = -1;
+      last_access[m]  = -1;
+    end
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+  endtask
+
+  task automatic apb_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                           bit expected_err);
+    bit err;
+    #1;
+    u_apb.write_strb(addr, data, strb, err);
+    if (err !== expected_err) begin
+      fail($sformatf(
+           "write %h data %h strobe %h: pslverr %0d, expected %0d",
+           addr,
+           data,
+           strb,
+           err,
+           expected_err
+           ));
+    end
+  endtask
+
+  // Each transfer starts 1 ps after the edge, because under Verilator the previous
+  // transfer's psel_o <= 0 would otherwise win over the next setup.
+  task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output bit err);
+    #1;
+    u_apb.read(addr, data, err);
+  endtask
+
+  task automatic wait_ready(longint limit, bit report);
+    longint taken;
+    while (mem_ready !== 1'b1 && cycle - release_cycle < limit) @(posedge clk);
+    taken = cycle - release_cycle;
+    if (mem_ready !== 1'b1) begin
+      fail($sformatf("mem_ready_o not seen within %0d cycles of reset release", limit));
+    end else if (report) begin
+      $display("POST cycles from reset release to mem_ready_o: %0d (requirement %0d)", taken,
+               POST_REQUIREMENT);
+      if (taken > longint'(POST_REQUIREMENT)) begin
+        fail($sformatf("POST took %0d cycles, above %0d", taken, POST_REQUIREMENT));
+      end
+    end
+  endtask
+
+  task automatic poll(logic [11:0] addr, logic [31:0] care, logic [31:0] value, longint limit);
+    logic [31:0] data;
+    bit err;
+    longint start;
+    start = cycle;
+    forever begin
+      apb_read(addr, data, err);
+      if (err) begin
+        fail($sformatf("poll of %h answered with pslverr", addr));
+        return;
+      end
+      if ((data & care) == value) return;
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "poll of %h: %h & %h not %h within %0d cycles", addr, data, care, value, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_irq(longint limit);
+    longint start;
+    start = cycle;
+    while (irq !== 1'b1 && cycle - start <= limit) @(posedge clk);
+    if (irq !== 1'b1) fail($sformatf("irq_o not seen within %0d cycles", limit));
+  endtask
+
+  task automatic engine_write(int unsigned m, logic [11:0] row, logic [127:0] data);
+    @(posedge clk);
+    dir_we[m] <= 1'b1;
+    dir_addr[m] <= row;
+    dir_wdata[m] <= data;
+    @(posedge clk);
+    dir_we[m] <= 1'b0;
+  endtask
+
+  task automatic engine_read(int unsigned m, logic [11:0] row, logic [127:0] expected);
+    logic [127:0] seen;
+    @(posedge clk);
+    dir_re[m]   <= 1'b1;
+    dir_addr[m] <= row;
+    @(posedge clk);
+    dir_re[m] <= 1'b0;
+    @(posedge clk);
+    if (m < NH) seen = 128'(eng_hist_rdata[m]);
+    else if (m < NH + NS) seen = 128'(eng_hash_rdata[m-NH]);
+    else seen = 128'(eng_huff_rdata[m-NH-NS]);
+    check_value(256'(seen), 256'(expected), '1, $sformatf("engine read of macro %0d row %0d", m, row
+                ));
+  endtask
+
+  task automatic scan_dr(int len, logic [255:0] din, output logic [255:0] dout);
+    u_tap.scan_dr(len, din, dout);
+  endtask
+
+  task automatic check_waves();
+    int unsigned wave[NM];
+    for (int m = 0; m < NM; m++) begin
+      if ($fscanf(fd, "%h", wave[m]) != 1) fail("waves: stimulus ends early");
+      $display("macro %0d wave %0d: cycles %0d to %0d", m, wave[m],
+               first_access[m] - longint'(release_cycle), last_access[m] - longint'(release_cycle));
+      if (first_access[m] < 0) fail($sformatf("macro %0d was not tested before mem_ready_o", m));
+    end
+    for (int a = 0; a < NM; a++) begin
+      for (int b = 0; b < NM; b++) begin
+        if (wave[a] < wave[b] && last_access[a] >= first_access[b]) begin
+          fail($sformatf(
+               "macro %0d (wave %0d) still active when macro %0d (wave %0d) starts",
+               a,
+               wave[a],
+               b,
+               wave[b]
+               ));
+        end
+        if (wave[a] == wave[b] && a < b && (last_access[a] < first_access[b]
+            || last_access[b] < first_access[a])) begin
+          fail($sformatf("macros %0d and %0d of wave %0d do not overlap", a, b, wave[a]));
+        end
+      end
+    end
+  endtask
+
+  // from Shift-DR to Exit1-DR
+  task automatic shift_bits(int len, logic [255:0] din);
+    logic out;
+    for (int i = 0; i < len; i++) u_tap.clock(i == len - 1, din[i], out);
+  endtask
+
+  // status scans until RUN_DONE, never with RUN_FAIL clear
+  task automatic watch_status(int len, logic [255:0] din, int done_pos, int fail_pos, int limit);
+    logic [255:0] dout;
+    for (int i = 0; i < limit; i++) begin
+      scan_dr(len, din, dout);
+      if (dout[done_pos] && !dout[fail_pos]) begin
+        fail($sformatf("status capture %0d shows RUN_DONE with RUN_FAIL clear", i));
+        return;
+      end
+      if (dout[done_pos]) return;
+    end
+    fail($sformatf("RUN_DONE not seen in %0d status scans", limit));
+  endtask
+
+  // TRST pulse at a given delay after the TCK edge into Update-DR
+  task automatic trst_after_update(int len, logic [255:0] din, int delay_ps, int width_ps);
+    logic out;
+    u_tap.clock(1'b1, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    shift_bits(len, din);
+    u_tap.clock(1'b1, 1'b0, out);
+    u_tap.pulse_trst(delay_ps, width_ps);
+    u_tap.idle((delay_ps + width_ps) / (2 * u_tap.half_period_ps) + 3);
+    u_tap.reset_tms();
+  endtask
+
+  // APB and TAP starts in the first cycle after the rst_ni release
+  task automatic start_at_release(int unsigned cycles, int len, logic [255:0] din,
+                                  logic [11:0] addr, logic [31:0] data);
+    logic out;
+    bit   err;
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int m = 0; m < NM; m++) begin
+      if (traffic_on[m]) dispatch(OP_TRAFFIC_STOP, m);
+      first_access[m] = -1;
+      last_access[m]  = -1;
+    end
+    repeat (cycles) @(posedge clk);
+
+    // scan to Pause-DR, then Exit2-DR, so that the next TCK edge is Update-DR
+    u_tap.clock(1'b1, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    shift_bits(len, din);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b1, 1'b0, out);
+
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    fork
+      begin
+        u_apb.write(addr, data, err);
+        if (err !== 1'b1) fail("START in the first cycle after reset release was not refused");
+      end
+      u_tap.clock(1'b1, 1'b0, out);
+    join
+    u_tap.clock(1'b0, 1'b0, out);
+    @(posedge clk);
+  endtask
+
+  task automatic run_commands();
+    string command;
+    string text;
+    logic [31:0] data;
+    logic [255:0] dout;
+    logic [3:0] captured;
+    bit err;
+    forever begin
+      if ($fscanf(fd, "%s", command) != 1) begin
+        fail("stimulus has no end command");
+        return;
+      end
+      command_count++;
+      case (command)
+        "end": return;
+        "note": begin
+          void'($fscanf(fd, "%s", text));
+          $display("%0t ps: %s", $time, text);
+        end
+        "straps":
+        if (read_args(2)) begin
+          post_en = arg[0][0];
+          post_budget = arg[1][3:0];
+        end
+        "fuselat": if (read_args(2)) u_fuse.set_latency(int'(arg[0]), int'(arg[1]));
+        "fuse":
+        if (read_args(3)) begin
+          u_fuse.set_word(int'(arg[0]), arg[1][31:0]);
+          u_fuse.set_error(int'(arg[0]), arg[2][0]);
+        end
+        "sa": if (read_args(4)) dispatch(OP_STUCK, int'(arg[0]));
+        "tf": if (read_args(4)) dispatch(OP_TRANSITION, int'(arg[0]));
+        "cf": if (read_args(7)) dispatch(OP_COUPLING, int'(arg[0]));
+        "af": if (read_args(3)) dispatch(OP_ALIAS, int'(arg[0]));
+        "clrf": if (read_args(1)) dispatch(OP_CLEAR, int'(arg[0]));
+        "poke": if (read_args(3)) dispatch(OP_POKE, int'(arg[0]));
+        "spf": if (read_args(4)) dispatch(arg[3][0] ? OP_FORCE1 : OP_FORCE0, int'(arg[0]));
+        "spr": if (read_args(3)) dispatch(OP_RELEASE, int'(arg[0]));
+        "rst": if (read_args(1)) reset_pulse(int'(arg[0]));
+        "ready": if (read_args(2)) wait_ready(longint'(arg[0]), arg[1][0]);
+        "idle": if (read_args(1)) repeat (int'(arg[0])) @(posedge clk);
+        "wr": if (read_args(3)) apb_write(arg[0][11:0], arg[1][31:0], 4'hf, arg[2][0]);
+        "wrs": if (read_args(4)) apb_write(arg[0][11:0], arg[1][31:0], arg[2][3:0], arg[3][0]);
+        "rd":
+        if (read_args(4)) begin
+          apb_read(arg[0][11:0], data, err);
+          check_value(256'(data), arg[1], arg[2], $sformatf("read of %h", arg[0][11:0]));
+          if (err !== arg[3][0]) begin
+            fail($sformatf("read of %h: pslverr %0d, expected %0d", arg[0][11:0], err, arg[3][0]));
+          end
+        end
+        "rdr":
+        if (read_args(3)) begin
+          apb_read(arg[0][11:0], data, err);
+          if (err || data < arg[1][31:0] || data > arg[2][31:0]) begin
+            fail($sformatf("read of %h: %0d outside %0d to %0d", arg[0][11:0], data, arg[1], arg[2]
+                 ));
+          end
+        end
+        "rd2":
+        if (read_args(3)) begin
+          apb_read(arg[0][11:0], data, err);
+          if (err || (data != arg[1][31:0] && data != arg[2][31:0])) begin
+            fail($sformatf(
+                 "read of %h: %h is neither %h nor %h",
+                 arg[0][11:0],
+                 data,
+                 arg[1][31:0],
+                 arg[2][31:0]
+                 ));
+          end
+        end
+        "poll": if (read_args(4)) poll(arg[0][11:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
+        "irqwait": if (read_args(1)) wait_irq(longint'(arg[0]));
+        "ewr": if (read_args(3)) engine_write(int'(arg[0]), arg[1][11:0], arg[2][127:0]);
+        "erd": if (read_args(3)) engine_read(int'(arg[0]), arg[1][11:0], arg[2][127:0]);
+        "traffic":
+        if (read_args(7)) begin
+          dispatch(arg[1][0] ? OP_TRAFFIC_START : OP_TRAFFIC_STOP, int'(arg[0]));
+        end
+        "trchk": begin
+          for (int m = 0; m < NM; m++) begin
+            if (traffic_errors[m] != 0) begin
+              fail($sformatf(
+                   "engine traffic on macro %0d: %0d read mismatches", m, traffic_errors[m]));
+            end
+            if (traffic_checked[m] != 0) begin
+              $display("engine traffic on macro %0d: %0d reads checked", m, traffic_checked[m]);
+            end
+          end
+        end
+        "tck":
+        if (read_args(2)) begin
+          u_tap.set_half_period(int'(arg[0]));
+          #(int'(arg[1]));
+        end
+        "trst": u_tap.reset_trst();
+        "tapreset": u_tap.reset_tms();
+        "tckidle": if (read_args(1)) u_tap.idle(int'(arg[0]));
+        "ir":
+        if (read_args(2)) begin
+          u_tap.scan_ir(arg[0][3:0], captured);
+          if (captured !== arg[1][3:0]) begin
+            fail($sformatf("Capture-IR gave %b, expected %b", captured, arg[1][3:0]));
+          end
+        end
+        "dr":
+        if (read_args(4)) begin
+          scan_dr(int'(arg[0]), arg[1], dout);
+          check_value(dout, arg[2], arg[3], $sformatf("DR scan of %0d bits", arg[0]));
+        end
+        "drpoll":
+        if (read_args(6)) begin
+          int unsigned tries;
+          tries = 0;
+          do begin
+            scan_dr(int'(arg[0]), arg[1], dout);
+            tries++;
+          end while (dout[arg[2][7:0]] !== 1'b0 && tries < int'(arg[3]));
+          if (dout[arg[2][7:0]] !== 1'b0) begin
+            fail($sformatf("chain bit %0d still set after %0d scans", arg[2], tries));
+          end
+          check_value(dout, arg[4], arg[5], $sformatf("DR scan of %0d bits", arg[0]));
+        end
+        "drwatch":
+        if (read_args(5))
+          watch_status(int'(arg[0]), arg[1], int'(arg[2]), int'(arg[3]), int'(arg[4]));
+        "trstwr":
+        if (read_args(4)) trst_after_update(int'(arg[0]), arg[1], int'(arg[2]), int'(arg[3]));
+        "rstgo":
+        if (read_args(5)) begin
+          start_at_release(int'(arg[0]), int'(arg[1]), arg[2], arg[3][11:0], arg[4][31:0]);
+        end
+        "waves": check_waves();
+        "irq":
+        if (read_args(1)) begin
+          if (irq !== arg[0][0]) fail($sformatf("irq_o is %b, expected %b", irq, arg[0][0]));
+        end
+        default: begin
+          fail($sformatf("unknown command %s", command));
+          return;
+        end
+      endcase
+      if (command != "rst") @(posedge clk);
+    end
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    if (cycle == max_cycles) begin
+      fail($sformatf("watchdog: %0d cycles", max_cycles));
+      finish_test();
+    end
+  end
+
+  function automatic void finish_test();
+    if (errors == 0) begin
+      $display("TEST %s PASS", test_name);
+    end else begin
+      $display("TEST %s FAIL: %s (%0d errors)", test_name, first_error, errors);
+      $error("test %s failed", test_name);
+    end
+    $finish;
+  endfunction
+
+  initial begin
+    string path;
+    cycle = 0;
+    rst_n = 1'b0;
+    post_en = 1'b0;
+    post_budget = '0;
+    stream_live = '0;
+    ecc_ce = '0;
+    ecc_ue = '0;
+    dir_re = '0;
+    dir_we = '0;
+    dir_addr = '0;
+    dir_wdata = '0;
+    traffic_on = '0;
+    errors = 0;
+    first_error = "";
+    for (int m = 0; m < NM; m++) begin
+      first_access[m] = -1;
+      last_access[m]  = -1;
+    end
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unnamed";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("stim=%s", path)) begin
+      fail("no +stim= file given");
+      finish_test();
+    end
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      finish_test();
+    end
+    repeat (2) @(posedge clk);
+    run_commands();
+    finish_test();
+  end
+
+endmodule
