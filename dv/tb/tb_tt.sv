@@ -56,7 +56,7 @@ module tb;
   end
 
   initial begin
-    #20ms;
+    #4us;
     $fatal(1, "tb_tt: timeout");
   end
 
