@@ -33,17 +33,19 @@ in the specification.
        and the eight-entry store overflows, so a repairable macro is fenced.
      - high
      - A record equal to a stored entry is merged into it.
-     - planned: analyzer unit test with repeated records, POST with three
-       scattered cells
+     - ``tb_bira`` (repeated records of three scattered cells), the 2,000-map
+       agreement run, ``bira_post``
    * - R-03
      - The tester has written the complement when a March window or a remap
        takes the macro. Back in transparent mode the read-back sees March data
        and logs a false multi-bit fail.
      - high
      - Leaving transparent mode or a remap change ends the word at a word
-       boundary (see R-15). The tester moves only at a word boundary.
-     - planned: March window and remap while a word is between complement
-       and check
+       boundary (see R-15). The tester moves only at a word boundary, and a
+       March run waits until the tester has left its history macros.
+     - ``tb_tt`` stop cases, ``tt_stop``, the Murphi models. The remap part
+       is planned with the repair manager, because remaps change only at
+       the fuse load in this release
    * - R-04
      - Software rewrites the program store element by element while a slice
        runs it, or leaves a program with no reads, and the slice, spare test
@@ -53,8 +55,8 @@ in the specification.
      - Automatic runs take March C- from a constant table. The store serves
        software runs only and is refused while one runs. Automatic runs never
        write the capture.
-     - ``march_builtin`` and ``capture_kept`` tests; the lock part is planned
-       with the slicing timer
+     - ``tb_march`` (automatic runs take the table and never load the
+       capture); the lock part is planned with the slicing timer
    * - R-05
      - Software starts a March on a macro of a live stream. No run is active,
        so the start is accepted and the engine's reads of that stream return
@@ -69,7 +71,7 @@ in the specification.
      - high
      - The status word crosses as one snapshot through a request and
        acknowledge. The diagnostic capture crosses the same way.
-     - ``tap_status_phases`` test, bridge proof
+     - ``dr06_status_phase`` test, bridge proof
    * - R-07
      - A start in the first cycles after reset, during the fuse load, is
        accepted. The fuse load then remaps a macro in mid-run and POST is
@@ -77,7 +79,7 @@ in the specification.
      - medium
      - Start commands and program writes are refused from reset release until
        the fuse load and POST are done.
-     - ``reset_first_cycle`` test (APB and TAP)
+     - ``dr07_start_at_release`` test (APB and TAP)
    * - R-08
      - TRST falls just after Update-DR raised the bridge request. The request
        fields reset while the engine half still synchronizes the request, so
@@ -85,7 +87,7 @@ in the specification.
      - medium
      - TRST clears only the request and busy bits. The request fields change
        only at a launch.
-     - ``trst_after_update`` test, TRST at each TCK phase
+     - ``dr08_trst_update`` test, TRST at each TCK phase, and ``tb_access``
    * - R-09
      - The functional address path carried the remap compare and a spare
        address mux, about seven gate levels against the collar's share of the
@@ -102,29 +104,30 @@ in the specification.
      - medium
      - Spare defects are recorded per cell, and a partly bad spare is used
        where the other spare type covers its bad cells.
-     - planned: analyzer agreement run with spare defects, corner test of a
-       fault in a spare row
+     - the 2,000-map agreement run with spare defects, ``tb_bira``; the spare
+       test that records defects is planned with the repair manager
    * - R-11
      - With the word sequencer in a central unit, a transparent word cost 14
        to 17 cycles at 50% idle, over the pass requirement.
      - medium
      - The word engine and holding register sit in each history collar.
        Dependent ops are offered the cycle after their data is captured.
-     - planned: transparent pass target test
+     - ``tb_tt`` pass times, ``tt_pass_time``
    * - R-12
      - The analyzer lane's one-record-a-cycle update plus the binding mux was
        1.4 to 1.8 ns without slack.
      - medium
      - The record is registered after the binding mux, and the update is
        split into compare and update stages with forwarding.
-     - planned: analyzer unit test at one record a cycle, synthesis report
+     - ``tb_bira`` (a record every cycle on one row and one column),
+       ``make synth``
    * - R-13
      - An engine-domain reset loses in-field repairs and fences. With POST
        disabled, a fenced macro goes back into service.
      - medium
      - With ``post_en_i`` low, ``mem_ready_o`` waits for a release bit after
        the fuse load.
-     - ``release_wait`` test; restoring fences is planned with the fault
+     - ``post_disabled`` test; restoring fences is planned with the fault
        response
    * - R-14
      - The budget register and the software mask had no limit, so more macros
@@ -132,7 +135,7 @@ in the specification.
      - medium
      - The budget takes 1 to ``max_active`` and a mask at most ``max_active``
        macros. Other values are refused.
-     - ``reg_limits`` test
+     - ``dr14_limits`` test
    * - R-15
      - The tester has written the complement of a live word when software
        ends transparent mode. Aborting as for a functional write leaves the
@@ -142,7 +145,8 @@ in the specification.
      - Only a functional write to the word aborts it without a restore. Any
        other stop keeps the collar in transparent mode with the holding
        register valid until the restore is accepted.
-     - planned: transparent stop at every step of a word
+     - ``tb_tt`` (stop at each step of a word), ``tt_stop``, the Murphi
+       models
    * - R-16
      - A quiesce request is withdrawn on time-out while the job scheduler's
        ack is on its way. The ack is still low, so the next request is raised
@@ -169,7 +173,7 @@ in the specification.
      - medium
      - A fail in the steered column is recorded as a defect of the spare
        column at that row before allocation, so a spare row must cover it.
-     - planned: allocation test with a fuse column repair and a fail in it
+     - ``tb_bira``, the analyzer model's self-tests, ``bira_post``
    * - R-19
      - Target-ready, cleared asynchronously by ``rst_ni``, falls in the setup
        window of the TCK edge of a launch. The request flop sets while the
@@ -179,11 +183,11 @@ in the specification.
      - ``rst_ni`` clears only an engine-domain ready flop. Its value crosses
        through two TCK flops that ``rst_ni`` does not reset, and only that
        value gates launch, busy and abort.
-     - ``reset_engine_mid_access`` test, bridge proof
+     - ``tb_access`` (engine reset during an access), bridge proof
    * - R-20
      - The POST budget resets to 8 and POST starts within about 200 cycles of
        reset release, too soon for software to lower it on eight controllers.
      - medium
      - The budget is loaded from the ``post_budget_i`` strap at reset
        release, and the register can change it later.
-     - ``post_budget_strap`` test
+     - ``post_straps`` and ``post_strap3`` tests

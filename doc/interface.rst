@@ -457,6 +457,27 @@ of the accepted write. Not yet built: after ``mem_ready_o`` the run will go
 through the quiesce handshake, and macros of live streams will be dropped from
 it and reported.
 
+Quiesce handshake
+-----------------
+
+Not yet built: ``qsc_req_o`` is held low in this release. The handshake is
+specified here because the rules below bind the later design.
+
+The handshake is four-phase. The block raises ``qsc_req_o`` with
+``qsc_streams_o`` and ``qsc_tables_o`` stable. The job scheduler raises
+``qsc_ack_i`` at a job boundary and from then on issues no access to the
+requested resources. ``stream_live_i`` is sampled in the cycle the
+acknowledge is first seen high. The block tests only granted resources whose
+stream is not live, then drops the request, and the job scheduler drops the
+acknowledge. A new request is raised only after the acknowledge has been
+seen low.
+
+A request is never withdrawn before its acknowledge. When the block's
+time-out expires, the request and its resource fields are held until the
+acknowledge rises, the grant is then released unused (the request falls
+without any test), and the block waits for the acknowledge to fall. An
+acknowledge can therefore never be taken as the grant of a later request.
+
 Transparent testing
 -------------------
 
@@ -633,8 +654,11 @@ A macro's ``ANA`` word is cleared when an analyzed run that includes it
 starts and is written when its allocation ends, at most 64 cycles after
 ``RUN_DONE``. A new run (a POST wave included) starts only when the analyzer
 is idle, and a START accepted while it is busy waits for it. Not yet built: applying a proposal,
-spare tests, keeping a failing macro's fail map until its retest, and
-pending repairs.
+spare tests and pending repairs. When they are built, the fail entries and
+must-repair lines of a failing macro are kept, tagged by macro, until its
+repair passes the retest, and spare-test results go to the defect records,
+so that the allocator can run again after a spare test even when the lane
+has been bound to other macros since.
 
 Fuse load
 ---------
