@@ -22,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*regs_sw*"
 // the transparent lane of the analyzer and the readback of spare defects belong to the repair flow, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*tt_lane_*"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'defect'*"
+
+// only history macros are tested in transparent mode, so the table bits of the held run mask are not read
+lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'hold_mask'*"

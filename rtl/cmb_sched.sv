@@ -21,6 +21,8 @@ module cmb_sched #(
     input logic march_fail_i,
     input logic march_software_i,
     input logic ana_busy_i,
+    input logic [NM-1:0] tt_busy_i,
+    output logic [NM-1:0] hold_mask_o,
     output logic post_busy_o,
     output logic post_fail_o,
     output logic post_done_evt_o,
@@ -89,6 +91,7 @@ module cmb_sched #(
   logic sw_take;
   logic sw_launch;
   logic sw_pending_q;
+  logic [NM-1:0] hold_mask_q;
   logic abort_req;
   logic abort_hold_q;
   logic march_start_q;
@@ -183,8 +186,9 @@ module cmb_sched #(
   // software runs
   assign sw_take = sw_start_i && start_ok_q;
 
-  // an accepted start waits for the analyzer to finish the previous run
-  assign sw_launch = (sw_take || sw_pending_q) && !ana_busy_i;
+  // an accepted start waits for the analyzer to finish the previous run and for the
+  // transparent tester to leave the run's macros, which it does only at a word boundary
+  assign sw_launch = sw_pending_q && !ana_busy_i && ((tt_busy_i & hold_mask_q) == '0);
   assign abort_req = sw_abort_i && sw_active_q && !march_done_i;
 
   // start_ok is registered to keep the engine busy flag off the register file's accept path,
@@ -193,17 +197,23 @@ module cmb_sched #(
     if (!rst_ni) begin
       sw_active_q   <= 1'b0;
       sw_pending_q  <= 1'b0;
+      hold_mask_q   <= '0;
       abort_hold_q  <= 1'b0;
       march_abort_q <= 1'b0;
       start_ok_q    <= 1'b0;
     end else begin
       start_ok_q <= (state_q == SCHED_WAIT_RELEASE || state_q == SCHED_READY) && !sw_take &&
           !(sw_active_q && !march_done_i) && !march_busy_i;
-      sw_pending_q <= (sw_take || sw_pending_q) && ana_busy_i;
+      sw_pending_q <= (sw_take || sw_pending_q) && !sw_launch;
+      if (sw_take) begin
+        hold_mask_q <= sw_run_i.mask[NM-1:0];
+      end else if (sw_launch) begin
+        hold_mask_q <= '0;
+      end
 
       // the engine ignores an abort before its start, so an abort of a waiting run is held
       // until the cycle after the launch
-      abort_hold_q <= (abort_hold_q || abort_req) && (sw_take || sw_pending_q);
+      abort_hold_q  <= (abort_hold_q || abort_req) && (sw_take || sw_pending_q);
       march_abort_q <= (abort_req || abort_hold_q) && !(sw_take || sw_pending_q);
       if (sw_take) begin
         sw_active_q <= 1'b1;
@@ -247,6 +257,7 @@ module cmb_sched #(
   assign wait_release_o = (state_q == SCHED_WAIT_RELEASE);
   assign sw_busy_o = sw_active_q;
   assign start_ok_o = start_ok_q;
+  assign hold_mask_o = hold_mask_q;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);

@@ -229,6 +229,9 @@ module cmb_top
   cmb_fail_rec_t                                      tt_lane_rec;
   logic          [   MACRO_IDX_W-1:0]                 tt_lane_macro;
 
+  logic          [            NM-1:0]                 tt_busy;
+  logic          [            NM-1:0]                 hold_mask;
+
   // redundancy analysis
   logic                                               ana_busy;
   cmb_ana_t      [            NM-1:0]                 ana;
@@ -361,6 +364,8 @@ module cmb_top
       .march_fail_i    (march_fail),
       .march_software_i(march_software),
       .ana_busy_i      (ana_busy),
+      .tt_busy_i       (tt_busy),
+      .hold_mask_o     (hold_mask),
       .post_busy_o     (post_busy),
       .post_fail_o     (post_fail),
       .post_done_evt_o (post_done_evt),
@@ -417,7 +422,12 @@ module cmb_top
   end
 
   // transparent tester
-  assign tt_block = march_mode[NH-1:0];
+  assign tt_block = march_mode[NH-1:0] | hold_mask[NH-1:0];
+
+  always_comb begin
+    tt_busy         = '0;
+    tt_busy[NH-1:0] = tt_sel;
+  end
 
   cmb_transparent #(
       .CFG(CFG)

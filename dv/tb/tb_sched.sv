@@ -62,6 +62,8 @@ module tb;
       .march_fail_i    (march_fail),
       .march_software_i(march_software),
       .ana_busy_i      (ana_busy),
+      .tt_busy_i       ('0),
+      .hold_mask_o     (hold_mask),
       .post_busy_o     (post_busy),
       .post_fail_o     (post_fail),
       .post_done_evt_o (post_done_evt),
@@ -242,6 +244,8 @@ module tb;
   logic fuse_done_prev;
   logic mem_ready_prev;
   logic sw_pending;
+  logic sw_pending_prev;
+  logic [NM-1:0] hold_mask;
   logic sw_waiting;
   logic abort_hold;
   logic ana_busy_prev;
@@ -274,6 +278,7 @@ module tb;
       sw_pending     <= 1'b0;
       abort_hold     <= 1'b0;
       ana_busy_prev  <= 1'b0;
+      sw_pending_prev <= 1'b0;
       sw_active      <= 1'b0;
       abort_due      <= 1'b0;
       start_prev     <= 1'b0;
@@ -290,6 +295,7 @@ module tb;
       busy_prev      <= march_busy;
       ready_prev_low <= !(mem_ready || wait_release);
       ana_busy_prev  <= ana_busy;
+      sw_pending_prev <= sw_pending && !march_start;
 
       // POST opens when the fuse load ends
       if (fuse_done && !fuse_done_prev && post_en) begin
@@ -338,7 +344,7 @@ module tb;
           waves    <= waves + 1;
           wave_due <= 1'b0;
         end
-      end else if (sw_pending && !ana_busy_prev) begin
+      end else if (sw_pending && sw_pending_prev && !ana_busy_prev) begin
         $error("software start not forwarded once the analyzer was idle");
         errors++;
       end
