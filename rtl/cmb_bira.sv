@@ -93,6 +93,16 @@ module cmb_bira #(
   logic [MACRO_IDX_W-1:0] alloc_macro;
   cmb_ana_t alloc_ana;
   cmb_remap_t alloc_proposal;
+
+  // invalid entries read as zero
+  function automatic cmb_remap_t clean_fields(cmb_remap_t state);
+    cmb_remap_t result;
+    result = state;
+    if (!state.row0_valid) result.row0 = '0;
+    if (!state.row1_valid) result.row1 = '0;
+    if (!state.col_valid) result.col = '0;
+    return result;
+  endfunction
   cmb_defect_t alloc_defect;
 
   cmb_ana_t [NM-1:0] ana_q;
@@ -323,7 +333,7 @@ module cmb_bira #(
         end
         if (alloc_valid && (32'(alloc_macro) == m)) begin
           ana_q[m]      <= alloc_ana;
-          proposal_q[m] <= alloc_proposal;
+          proposal_q[m] <= clean_fields(alloc_proposal);
           defect_q[m]   <= alloc_defect;
         end
         if (defect_we_i && (32'(defect_macro_i) == m)) begin

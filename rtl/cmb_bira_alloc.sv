@@ -281,7 +281,7 @@ module cmb_bira_alloc #(
           !snap_b.unrepairable;
       cost_m[c] = 2'(c != 0) + 2'(move_m[c][0]) + 2'(move_m[c][1]) + need_count;
 
-      // blocked candidates compare on the flag alone, so their unset columns never reach the tree
+      // blocked candidates compare on the flag alone, so their unset columns never reach the compare
       key_m[c] = '0;
       key_m[c].blocked = !feasible_m[c];
       if (feasible_m[c]) begin

@@ -160,6 +160,10 @@ module tb;
   endtask
 
   task automatic expect_result(string name, int unsigned m, cmb_ana_t want, cmb_remap_t want_prop);
+    // fields of invalid entries read as zero
+    if (!want_prop.row0_valid) want_prop.row0 = '0;
+    if (!want_prop.row1_valid) want_prop.row1 = '0;
+    if (!want_prop.col_valid) want_prop.col = '0;
     checks++;
     if (ana[m] !== want) begin
       $error("%s: macro %0d result %b, expected %b", name, m, ana[m], want);
