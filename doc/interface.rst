@@ -452,8 +452,11 @@ Software runs
 A START accepted at a ``CTRL`` write sets ``RUN_BUSY``. The macros of
 ``MASK`` drop engine accesses for the whole run. When the last result is in,
 ``RUN_BUSY`` falls and ``RUN_DONE`` (and ``RUN_FAIL`` if any compare failed)
-is raised in the same cycle. A run of ``n`` ops ends within ``n + 32`` cycles
-of the accepted write. Not yet built: after ``mem_ready_o`` the run will go
+is raised in the same cycle. The run is launched within three cycles of the
+accepted write, or later while the analyzer is busy with the previous run or
+the transparent tester has not yet left one of the run's history macros (it
+leaves at the next word boundary and tests none of them until the run ends).
+A run of ``n`` ops ends within ``n + 32`` cycles of its launch. Not yet built: after ``mem_ready_o`` the run will go
 through the quiesce handshake, and macros of live streams will be dropped from
 it and reported.
 
