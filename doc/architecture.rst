@@ -45,13 +45,16 @@ synchronous to the engine clock.
                                                                          wait, software runs
    access and registers   ``cmb_access``, ``cmb_tap``, ``cmb_ijtag``,    IEEE 1149.1 TAP, SIB network, TCK to
                           ``cmb_bridge``, ``cmb_regs``, ``cmb_sync``     clock handshake, APB register file
+   transparent tester     ``cmb_tt_word`` (in each history collar),      one-word read, complement, check and
+                          ``cmb_transparent``                            restore on idle slots, sweep control
+   redundancy analyzer    ``cmb_bira``, ``cmb_bira_lane``,               bounded fail stores with online
+                          ``cmb_bira_alloc``                             must-repair, final allocation
    common                 ``cmb_pkg``, ``cmb_top``                       configuration, types, top level
    ====================== ============================================== ==========================================
 
-The transparent tester, the redundancy analyzer, the repair merge and
-retest, the quiesce handshake, slicing, ECC-triggered tests and the fault
-response are not yet built. Their ports exist on ``cmb_top`` and are driven
-inactive.
+The repair merge, spare tests and retest, the quiesce handshake, slicing,
+ECC-triggered tests and the fault response are not yet built. Their ports
+exist on ``cmb_top`` and are driven inactive.
 
 Configuration
 -------------
@@ -109,6 +112,41 @@ stops the run or gives the first fail. Its capture is loaded ``CAP_LAT``
 cycles after its record. Ops issued before the stop is known still reach the
 macros, so the contents of the macros after a stop-on-fail run are
 unspecified.
+
+Transparent tester
+------------------
+
+Each history collar holds a word engine (``cmb_tt_word``) with the holding
+register, so that the dependent ops of a word never cross the block. The
+engine's port enables select the macro address through the existing test
+mux, so the tester takes a port only in a cycle the engine leaves idle and
+the engine never stalls. The hold-window hit is decided when a read is
+issued and is registered with the spare-row select, giving the third 2:1 mux
+on the read return path. An engine write to the word is compared against
+the word under test and registered, and the registered abort blocks every
+later op of that word.
+
+Within a pass the collar walks the addresses itself, from the first word to
+the last one that ``cmb_transparent`` gives it, so the next word's R1 is
+offered in the cycle after the restore is accepted. ``cmb_transparent``
+selects one collar at a time, moves only at a word boundary, keeps the
+counts and passes over macros that a March run holds. The scheduler holds a
+software run until the tester has left the run's history macros.
+
+Redundancy analyzer
+-------------------
+
+``cmb_bira`` binds the macros of a run to ``max_active`` lanes in index
+order and registers each record after the binding mux. A lane
+(``cmb_bira_lane``) keeps eight entries and the must-repair lines, and
+compares and updates in one registered stage, so the next record already
+sees the result and one record a cycle is taken on every lane. When the run
+ends, ``cmb_bira_alloc`` takes one lane per cycle through a four-stage
+pipeline that scores every candidate column in parallel and picks the
+cheapest by pairwise compares. An assertion checks every repairable proposal
+against the stored fails. The scheduler holds the next run until the
+analyzer is idle, which is at most 13 cycles after the last run's done with
+eight lanes.
 
 Repair manager and scheduler
 ----------------------------

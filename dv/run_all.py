@@ -40,8 +40,8 @@ def suites(args):
                              "--verilator", vl, "--build", f"{build}/units", "--jobs", jobs]),
         ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
                            "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", jobs]),
-        ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb, "--build",
-                       f"{build}/bira_maps"]),
+        ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb.split(" -f ")[0],
+                       "--build", f"{build}/bira_maps"]),
     ]
 
 
@@ -87,8 +87,16 @@ def main():
                         failed += 1
                         print(line)
                     counted = True
-                elif re.search(r"agreement|cycles|requirement", line):
+                elif re.search(r"agreement|requirement|disagree", line):
                     print(line)
+            closing = CLOSING.findall(text)
+            if not counted and closing:
+                suite_passed, suite_failed = (int(n) for n in closing[-1])
+                passed += suite_passed
+                failed += suite_failed
+                counted = suite_passed + suite_failed > 0
+                if suite_failed:
+                    print(f"FAIL {name}: {suite_failed} failed")
             if not counted or (code != 0 and not text.strip()):
                 failed += 1
                 print(f"FAIL {name}: suite ran no test or could not run (exit {code})")
