@@ -135,6 +135,7 @@ module cmb_bira_lane #(
           must_row_valid_q[1] <= 1'b1;
         end else begin
           unrepairable_q <= 1'b1;
+          overflow_q     <= 1'b1;
         end
       end
 
@@ -144,6 +145,7 @@ module cmb_bira_lane #(
           must_col_valid_q <= 1'b1;
         end else begin
           unrepairable_q <= 1'b1;
+          overflow_q     <= 1'b1;
         end
       end
 

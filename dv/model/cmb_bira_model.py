@@ -372,14 +372,19 @@ class Lane:
             return
         self.entries.add((row, col))
 
-    # entries of a line that becomes must-repair are released
+    # entries of a line that becomes must-repair are released, and more lines
+    # than spares of that kind overflow
     def _must_row(self, row):
         self.must_rows.add(row)
         self.entries = {e for e in self.entries if e[0] != row}
+        if len(self.must_rows) > 2:
+            self.overflow = True
 
     def _must_col(self, col):
         self.must_cols.add(col)
         self.entries = {e for e in self.entries if e[1] != col}
+        if len(self.must_cols) > 1:
+            self.overflow = True
 
 
 @dataclass

@@ -159,13 +159,21 @@ module tb;
     defect_in = cmb_defect_t'({$urandom, $urandom});
   endtask
 
+  bit skip_overflow = 1'b0;
+
   task automatic expect_result(string name, int unsigned m, cmb_ana_t want, cmb_remap_t want_prop);
+    cmb_ana_t seen;
     // fields of invalid entries read as zero
     if (!want_prop.row0_valid) want_prop.row0 = '0;
     if (!want_prop.row1_valid) want_prop.row1 = '0;
     if (!want_prop.col_valid) want_prop.col = '0;
     checks++;
-    if (ana[m] !== want) begin
+    seen = ana[m];
+    if (skip_overflow) begin
+      seen.overflow = 1'b0;
+      want.overflow = 1'b0;
+    end
+    if (seen !== want) begin
       $error("%s: macro %0d result %b, expected %b", name, m, ana[m], want);
       errors++;
     end
@@ -336,7 +344,12 @@ module tb;
       cmb_ana_t   want;
       cmb_remap_t want_prop;
       best_repair(cells[l], macro_width(CFG, macros[l]), want, want_prop);
+      // Whether too many must-repair lines set the overflow flag depends on the record order,
+      // which this solver does not follow, so the flag is not compared for unrepairable maps
+      // here. The directed cases check it exactly.
+      skip_overflow = want.verdict == VERDICT_UNREPAIRABLE;
       expect_result($sformatf("random %0d lane %0d", iteration, l), macros[l], want, want_prop);
+      skip_overflow = 1'b0;
     end
   endtask
 
@@ -469,7 +482,7 @@ module tb;
     step();
     put(MA, 3, 5, 1'b1);
     end_run();
-    expect_result("three must-repair rows", MA, verdict(VERDICT_UNREPAIRABLE, 0, 0), '0);
+    expect_result("three must-repair rows", MA, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
 
     // two must-repair columns
     start_run(NM'(1) << MA);
@@ -480,7 +493,7 @@ module tb;
       step();
     end
     end_run();
-    expect_result("two must-repair columns", MA, verdict(VERDICT_UNREPAIRABLE, 0, 0), '0);
+    expect_result("two must-repair columns", MA, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
 
     // a must-repair column other than the existing column entry
     remap[MA] = rmap(0, 0, 0, 0, 1, 5);
