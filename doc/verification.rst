@@ -45,7 +45,25 @@ POST of all 24 macros takes about 0.3 s.
                           automatic March C- over the wave's largest depth
    register file          reset values, refusal rules, ``STATUS``, ``EVENT``
                           and ``irq_o``
+   analyzer               the fail records of every macro of a completed
+                          logical run or POST wave go through the lane and
+                          allocation reference of ``cmb_bira_model.py``, which
+                          gives ``ANA``, ``PROPOSAL`` and the spare defect
+                          record
+   transparent tester     ``TT_CTRL``, ``TT_LO``, ``TT_HI`` and ``TT_COUNT``,
+                          and one pass over a macro word by word (R1, W1 with
+                          ``~D``, R2 checked on every logical bit, W2 with
+                          ``D``) through the remap and the column shift
    ====================== =====================================================
+
+The model cannot tell how far a sweep gets in a given time. The pass and
+skip counts of a swept macro, and the ``TT_PASS`` and ``TT_FAIL`` events, are
+therefore left out of the compare unless the test waits for an exact pass
+count of a macro, in which case the model runs that many passes over it. The
+contents of a faulty macro swept an unknown number of times are marked
+unknown. The reference analyzer lacks one rule of the specification, which
+the model adds: more than two must-repair rows or more than one must-repair
+column set the overflow flag.
 
 Contents the model cannot know (after a stop, an abort, a reset in mid-run or
 under engine traffic) are marked unknown, and a case that would read them is
@@ -93,7 +111,15 @@ the APB and fuse ports every cycle.
 
 Each engine port carries either the traffic generator of its macro or a
 directed access from the stimulus. The traffic generators keep a shadow
-memory and check every read. They are stopped at every ``rst_ni`` assertion
+memory and check every read. Idle slots are random at the set percentages or
+alternate with busy cycles. A history generator can also write every row of
+a range in turn and read the range back against its shadow.
+
+For the transparent tests the testbench checks, on history macros without a
+remap or column entry, that every engine access appears on the macro port in
+its own cycle with the same row and data. Around a March start it can watch
+one macro and fail on any write of a word other than all zeros or all ones
+after the first such write, which is a tester write after the March began. They are stopped at every ``rst_ni`` assertion
 and may be restarted afterwards against the same shadow, which checks that
 the data survives the reset.
 
@@ -162,8 +188,70 @@ Tests
    ``reset_small``           reduced configuration, ``rst_ni`` during the fuse
                              load and each POST wave and during a run,
                              ``trst_ni`` during POST
+   ``tt_regs``               ``TT_CTRL``, ``TT_LO``, ``TT_HI``, ``TT_STATUS``
+                             and ``TT_COUNT`` reset and read back, range
+                             refusals, read-only and unmapped offsets, no sweep
+                             before ``mem_ready_o``, ``TT_FAIL`` and ``TT_PASS``
+                             with ``IRQ_EN``, a new range taken at the next pass
+   ``tt_small``              reduced configuration, ``TT_HI`` at the depth
+                             refused, full passes under traffic
+   ``tt_traffic``            sweep of rows 100 to 131 of all history macros
+                             under traffic with half the slots idle, four
+                             macros with writes aimed at the range, engine
+                             accesses checked on the macro ports, pass counts
+                             in sweep order, no fails
+   ``tt_pass_time``          one pass over a whole history macro under traffic,
+                             random and alternating idle slots, cycles printed
+                             against 32,768
+   ``tt_defects``            stuck-at, transition, coupling and address decoder
+                             faults and a spare row defect behind a remap, three
+                             exact passes, fail counts, engine reads of the
+                             contents the faults left
+   ``tt_stop``               SWEEP cleared at 60 points with and without
+                             traffic, every word read back against the shadow,
+                             March runs on the macro after the clear and with
+                             the sweep running
+   ``bira_post``             POST at budget 8 with fault maps on 14 macros,
+                             ``ANA`` and ``PROPOSAL`` of every macro
+   ``bira_post3``            POST at budget 3, maps in a wave that mixes
+                             classes and in the last lane of a wave
+   ``bira_runs``             analyzed software runs, results within 64 cycles
+                             of RUN_DONE, stop-on-fail, physical and aborted
+                             runs, compare mask, START right after RUN_DONE,
+                             spare defect record kept until ``rst_ni``
    ========================= ===================================================
 
+The fault maps of ``bira_post`` are:
+
+.. table::
+
+   ========= ===================================================== ===============
+   macro     map                                                   verdict
+   ========= ===================================================== ===============
+   0         row 100 fails in columns 3 and 40                     row
+   1         three cells in distinct rows and columns, nine        two rows and
+             records                                               a column
+   2         fuse row 200 on spare row 0, spare row 0 stuck in     entry moved to
+             column 9                                              spare row 1
+   3         fuse column 5, cell of column 72                      row
+   4         nine distinct cells                                   overflow
+   5         multi-bit fails in three rows                         overflow
+   6         column 17 failing in three rows, one more cell        column and row
+   9         both fuse rows used, two new rows                     unrepairable
+   10        multi-bit fail in a must-repair column                column and row
+   8, 11     cells of the column that carries no data              clean
+   16        hash, two cells of one column                         column
+   20        Huffman multi-bit word                                row
+   21        fuse column 36 and row 400, row 401 stuck in columns  row
+             2 and 36
+   ========= ===================================================== ===============
+
+``bira_post3`` puts three scattered cells on macro 15, a must-repair column
+and one more cell on hash macro 16 and a multi-bit word on macro 17 (one
+wave), nine distinct cells on Huffman macro 20 and one cell on macro 23.
+
+Each test prints the verdict of the reference and the cost and state found
+by the exhaustive solver for every analyzed macro.
 Every software run in the tests is checked for its end within ``n + 32``
 cycles of the START write (plus three cycles for the interrupt) through
 ``irq_o``, and then for ``STATUS``, ``EVENT``, ``RUN_FAILS``, the capture,
@@ -189,7 +277,14 @@ The following must be seen in a passing suite:
 * ``rst_ni`` during the fuse load, during POST, during a run and under
   traffic, and ``trst_ni`` during a run and during POST;
 * TRST before and after the update of a TAP write, and status captures at
-  many TCK phases around the end of a failing run.
+  many TCK phases around the end of a failing run;
+* a transparent word aborted by an engine write, a skipped word, a stop
+  before and after W1, a March start while a word is between W1 and W2;
+* a transparent fail of each fault type and of a spare row behind a remap,
+  and no fail from a defect in the column that carries no data;
+* every verdict with and without overflow, a moved spare row entry, a new
+  column entry, a result kept by stop-on-fail and physical runs and cleared
+  by an abort.
 
 Running
 -------
@@ -212,20 +307,12 @@ dv/model/test_cmb_model.py`` runs the model checks.
 Known failures
 --------------
 
-.. table::
+No test is known to fail. The README's known-issues list is the one place
+where a failing test would be listed with its reason.
 
-   ============================= ===============================================
-   tests                         cause
-   ============================= ===============================================
-   every test with a software    the design assertion ``a_no_start_before_ready``
-   run                           fails at each accepted START, also after POST
-                                 with ``mem_ready_o`` high, while all results
-                                 match the model
-   ``reset_small``               the fuse box model reports a request in reset
-                                 when ``rst_ni`` falls while the request is high,
-                                 although the testbench sees the request low at
-                                 every clock edge in reset
-   ============================= ===============================================
+A remap is applied only after the collar has left transparent mode. No test
+covers this yet, because a remap cannot change while the block runs in this
+release.
 
 Protocol models
 ---------------

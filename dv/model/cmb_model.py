@@ -73,6 +73,13 @@ FUSE_ERR = 0x060
 PROG0 = 0x080
 FAIL_CNT0 = 0x100
 REPAIR0 = 0x180
+ANA0 = 0x200
+PROPOSAL0 = 0x280
+TT_CTRL = 0x300
+TT_LO = 0x304
+TT_HI = 0x308
+TT_STATUS = 0x30C
+TT_COUNT0 = 0x340
 
 REG_ID_VALUE = 0x434D4201
 
@@ -107,6 +114,16 @@ EV_POST_FAIL = 1 << 3
 EV_CMD_REJECT = 1 << 4
 EV_PROTO_ERR = 1 << 5
 EV_FUSE_ERR = 1 << 6
+EV_TT_FAIL = 1 << 7
+EV_TT_PASS = 1 << 8
+EVENT_BITS = 0x1FF
+
+# TT_CTRL bits
+TT_SWEEP = 1 << 0
+TT_TARGET_GO = 1 << 12
+
+# ANA verdicts
+VERDICT_NONE, VERDICT_CLEAN, VERDICT_REPAIR, VERDICT_UNREPAIRABLE = range(4)
 
 BG_SOLID, BG_CHECKER, BG_ROW, BG_COL = range(4)
 
@@ -428,6 +445,30 @@ class Macro:
             return self.macro_read(row)
         return self.spare_read(row - self.depth)
 
+    # transparent test of one word: R1, W1 with ~D, R2 checked, W2 with D
+    def row_faulty(self, row):
+        """A fault or a spare row defect can act on this logical row."""
+        rows = {self.alias.get(row, row)}
+        if rows & (set(self.stuck) | set(self.rise) | set(self.fall) | set(self.alias)
+                   | set(self.alias.values()) | set(self.couplings)):
+            return True
+        for arow, found in self.couplings.items():
+            if any(vrow in rows for _, vrow, _, _, _ in found):
+                return True
+        spare = self.repair.spare_of(row)
+        return spare is not None and self.spare_force[spare][0] != 0
+
+    def tt_word(self, row):
+        """Returns (row, lowest failing physical column, multi) of a failing check."""
+        data = self.log_read(row)
+        inverse = ~data & ones(self.width)
+        self.log_write(row, inverse)
+        diff = self.log_read(row) ^ inverse
+        self.log_write(row, data)
+        if not diff:
+            return None
+        return row, self.fail_column(diff, False), bool(diff & (diff - 1))
+
     def fail_column(self, diff, phys):
         j = (diff & -diff).bit_length() - 1
         if not phys and self.repair.col_valid and self.repair.col <= j:
@@ -515,6 +556,7 @@ class RunResult:
     stopped: bool = False
     capture: Fail = None
     counts: dict = None         # macro: (low, high), both saturated
+    per_macro: dict = None
     flags_set: int = 0          # MACRO_FAIL bits that must be set
     flags_clear: int = 0        # MACRO_FAIL bits that must be clear
 
@@ -557,6 +599,28 @@ class Model:
         self.pending = None
         for macro in self.macros:
             macro.repair = Repair()
+        self.reset_analysis()
+        self.reset_transparent()
+
+    def reset_analysis(self):
+        n = self.cfg.num_macros
+        self.ana = [0] * n
+        self.proposal = [None] * n
+        self.defects = [None] * n
+        self.analysis_log = []
+
+    def reset_transparent(self):
+        nh = self.cfg.num_hist
+        self.tt_ctrl = 0
+        self.tt_lo = 0
+        self.tt_hi = 2047
+        self.tt_running = False
+        self.tt_passes = [0] * nh
+        self.tt_skips = [0] * nh
+        self.tt_fails = [0] * nh
+        self.tt_unknown = [0] * nh      # TT_COUNT bits the model cannot predict
+        self.tt_tracked = set()
+        self.event_maybe = 0
 
     def reset(self):
         """rst_ni released: registers at reset, budget from the strap, fuse load
@@ -599,6 +663,7 @@ class Model:
             hi = max(self.cfg.depth(m) for m in wave) - 1
             result = self.march(wave, MARCH_CM, False, 0, hi, 0, False, 0, True)
             self._apply_counts(wave, result)
+            self.analyze(wave, result)
             if result.fails:
                 self.post_fail = True
         self.event |= EV_POST_DONE | (EV_POST_FAIL if self.post_fail else 0)
@@ -622,6 +687,7 @@ class Model:
             fails.extend(found)
         fails.sort(key=lambda f: f.key)
         result.fails = fails
+        result.per_macro = per_macro
         result.counts = {}
         if stop and len(fails) > skip:
             stop_fail = fails[skip]
@@ -647,6 +713,33 @@ class Model:
                 else:
                     result.flags_clear |= 1 << m
         return result
+
+    def analyze(self, macros, result):
+        """ANA, PROPOSAL and the spare defect record after an analyzed run."""
+        import cmb_bira_model as bm
+        for m in macros:
+            macro = self.macros[m]
+            if self.defects[m] is None:
+                self.defects[m] = bm.Defects()
+            fm = bm.FaultMap(m, self.cfg.kind(m), macro.depth, macro.width,
+                             repair=Repair.from_word(macro.repair.word()),
+                             defects=self.defects[m])
+            records = [bm.Rec(f.seq, f.elem, f.opi, f.row, f.col, f.multi)
+                       for f in result.per_macro[m]]
+            ref = bm.reference(fm, records)
+            lane = bm.lane_of(records)
+            if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
+                ref.verdict, ref.overflow, ref.new_spares = bm.VERDICT_UNREPAIRABLE, True, 0
+            self.ana[m] = ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3
+            state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
+            self.proposal[m] = bm.canonical(state)
+            self.defects[m] = ref.defects
+            solution = bm.solve(fm, records) if not lane.overflow else None
+            self.analysis_log.append(
+                (m, len(records), bm.VERDICT_NAMES[ref.verdict], ref.overflow, ref.new_spares,
+                 bm.repair_text(Repair.from_word(self.proposal[m])),
+                 "none" if solution is None else
+                 f"{solution.cost} {bm.repair_text(solution.state)}"))
 
     def _apply_counts(self, macros, result):
         for m in macros:
@@ -699,8 +792,12 @@ class Model:
                             self.regs[SKIP], False)
         self.run_busy = True
         self.capture = None
+        analyzed = not phys and not stop
+        if analyzed:
+            for m in macros:
+                self.ana[m] = 0
         self.pending = {"macros": macros, "phys": phys, "lo": lo, "hi": hi,
-                        "result": result, "stop": stop}
+                        "result": result, "stop": stop, "analyzed": analyzed}
         return result
 
     def finish_run(self, aborted=False):
@@ -725,6 +822,8 @@ class Model:
                 self.macro_fail &= ~(1 << m)
             return result
         self._apply_counts(run["macros"], result)
+        if run["analyzed"]:
+            self.analyze(run["macros"], result)
         self.run_aborted = False
         self.run_stopped = result.stopped
         self.run_fails = result.run_fails
@@ -779,12 +878,16 @@ class Model:
         n = self.cfg.num_macros
         return (addr <= FUSE_ERR or PROG0 <= addr < PROG0 + 64
                 or FAIL_CNT0 <= addr < FAIL_CNT0 + 4 * n
-                or REPAIR0 <= addr < REPAIR0 + 4 * n)
+                or REPAIR0 <= addr < REPAIR0 + 4 * n
+                or ANA0 <= addr < ANA0 + 4 * n
+                or PROPOSAL0 <= addr < PROPOSAL0 + 4 * n
+                or TT_CTRL <= addr <= TT_STATUS
+                or TT_COUNT0 <= addr < TT_COUNT0 + 4 * self.cfg.num_hist)
 
     def writable(self, addr):
         return addr in (CTRL, RUN_CFG, EVENT, IRQ_EN, BUDGET, MASK, SKIP, ADDR_LO, ADDR_HI,
-                        CMP_MASK0, CMP_MASK1, CMP_MASK2, PROTO_ERR) or \
-            PROG0 <= addr < PROG0 + 64
+                        CMP_MASK0, CMP_MASK1, CMP_MASK2, PROTO_ERR, TT_CTRL, TT_LO,
+                        TT_HI) or PROG0 <= addr < PROG0 + 64
 
     def read(self, addr):
         """Expected result of a register read."""
@@ -806,6 +909,7 @@ class Model:
                 care &= ~(ST_RUN_FAIL | ST_RUN_STOPPED | ST_RUN_ABORTED | ST_CAP_VALID)
         elif addr == EVENT:
             value = self.event
+            care &= ~(self.event_maybe & ~self.event)
             if running:
                 care &= ~(EV_RUN_DONE | EV_RUN_FAIL)
         elif addr == RUN_FAILS:
@@ -824,6 +928,28 @@ class Model:
             value = self.fuse_err
         elif PROG0 <= addr < PROG0 + 64:
             value = self.prog[(addr - PROG0) >> 2]
+        elif addr == TT_CTRL:
+            value = self.tt_ctrl
+        elif addr == TT_LO:
+            value = self.tt_lo
+        elif addr == TT_HI:
+            value = self.tt_hi
+        elif addr == TT_STATUS:
+            value = 0
+            care = 0 if self.tt_running else 1
+        elif addr >= TT_COUNT0:
+            m = (addr - TT_COUNT0) >> 2
+            value = (min(self.tt_passes[m], 0xFFFF) | min(self.tt_skips[m], 0xFF) << 16
+                     | min(self.tt_fails[m], 0xFF) << 24)
+            care &= ~self.tt_unknown[m]
+        elif addr >= PROPOSAL0:
+            m = (addr - PROPOSAL0) >> 2
+            value = self.proposal_word(m)
+            if self.proposal[m] is None:
+                care = 0
+        elif addr >= ANA0:
+            m = (addr - ANA0) >> 2
+            value = self.ana[m]
         elif FAIL_CNT0 <= addr < REPAIR0:
             m = (addr - FAIL_CNT0) >> 2
             if self.pending is not None and m in self.pending["macros"]:
@@ -875,12 +1001,29 @@ class Model:
             return 0
         if addr == EVENT:
             self.event &= ~data
+            if not self.tt_running:
+                self.event_maybe &= ~data
             return 0
         if addr == PROTO_ERR:
             self.proto_err &= ~data
             return 0
         if addr == IRQ_EN:
-            self.regs[IRQ_EN] = data & 0x7F
+            self.regs[IRQ_EN] = data & EVENT_BITS
+            return 0
+        if addr == TT_CTRL:
+            self.tt_ctrl = data & (TT_SWEEP | 0x1F << 4)
+            return 0
+        if addr == TT_LO:
+            value = data & 0x7FF
+            if value > self.tt_hi:
+                return self._reject()
+            self.tt_lo = value
+            return 0
+        if addr == TT_HI:
+            value = data & 0x7FF
+            if value < self.tt_lo or value >= self.cfg.hist_depth:
+                return self._reject()
+            self.tt_hi = value
             return 0
         if addr == BUDGET:
             value = data & 0xF
@@ -911,4 +1054,58 @@ class Model:
         return 1
 
     def irq(self):
+        if self.event_maybe & self.regs[IRQ_EN] & ~self.event:
+            raise ModelError("irq_o depends on transparent events the model cannot predict")
         return bool(self.event & self.regs[IRQ_EN])
+
+    def proposal_word(self, m):
+        if self.proposal[m] is None:
+            return 0
+        return self.proposal[m]
+
+    # transparent tester
+
+    def tt_sweep_start(self, tracked=(), traffic=()):
+        """The sweep is enabled. Macros in tracked keep exact counts, which
+        tt_passes_done() advances; the others become unpredictable where they
+        can change. traffic names the history macros with engine writes."""
+        self.tt_running = True
+        self.tt_tracked = set(tracked)
+        self.event_maybe |= EV_TT_PASS
+        for m in range(self.cfg.num_hist):
+            macro = self.macros[m]
+            rows = range(self.tt_lo, self.tt_hi + 1)
+            faulty = any(macro.row_faulty(r) for r in rows)
+            if faulty:
+                self.event_maybe |= EV_TT_FAIL
+            if m in traffic:
+                self.tt_unknown[m] |= 0xFF << 16
+            if m in self.tt_tracked:
+                continue
+            self.tt_unknown[m] |= 0xFFFF
+            if faulty:
+                self.tt_unknown[m] |= 0xFF << 24
+                macro.forget(r for r in rows if macro.row_faulty(r))
+
+    def tt_pass(self, m, traffic_rows=()):
+        """One pass over TT_LO to TT_HI of a history macro; returns the fail records."""
+        macro = self.macros[m]
+        fails = []
+        for row in range(self.tt_lo, self.tt_hi + 1):
+            if row in traffic_rows or (row in macro.unknown and not macro.row_faulty(row)):
+                if macro.row_faulty(row):
+                    raise ModelError(f"macro {m}: faulty row {row} under engine traffic")
+                continue
+            found = macro.tt_word(row)
+            if found:
+                fails.append(found)
+        self.tt_passes[m] += 1
+        self.tt_fails[m] += len(fails)
+        self.event |= EV_TT_PASS
+        if fails:
+            self.event |= EV_TT_FAIL
+        return fails
+
+    def tt_sweep_stop(self):
+        self.tt_running = False
+        self.tt_tracked = set()

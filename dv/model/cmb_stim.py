@@ -5,6 +5,7 @@ import cmb_model as cm
 from cmb_model import Elem, Model, ModelError, ones
 
 POST_REQUIREMENT = 56000
+TT_PASS_REQUIREMENT = 32768
 
 # IEEE 1149.1 instructions of the TAP
 IR_IDCODE = 0b0001
@@ -245,9 +246,16 @@ class Test:
             raise ModelError(f"{self.name}: START is refused")
         return self.model.pending["result"]
 
-    def wait_run(self):
+    def wait_run(self, extra=0):
         result = self.model.pending["result"]
-        self.emit("irqwait", result.ops + RUN_LATENCY + IRQ_SLACK)
+        self.emit("irqwait", result.ops + RUN_LATENCY + IRQ_SLACK + extra)
+        self.model.finish_run()
+        return result
+
+    def wait_run_polled(self, extra=0):
+        """Wait for RUN_BUSY to fall, for a run started with RUN_DONE still set."""
+        result = self.model.pending["result"]
+        self.poll(cm.STATUS, cm.ST_RUN_BUSY, 0, result.ops + RUN_LATENCY + IRQ_SLACK + extra)
         self.model.finish_run()
         return result
 
@@ -300,6 +308,123 @@ class Test:
 
     def traffic_check(self):
         self.emit("trchk")
+
+    def traffic_pattern(self, m, alternate=True):
+        """Alternate busy and idle cycles on both ports instead of random slots."""
+        self.emit("trpat", m, int(alternate))
+
+    def engine_fill(self, m, lo, hi, seed=1):
+        """Engine writes of random words to every row of lo..hi, one a cycle."""
+        if m in self.traffic_on:
+            raise ModelError(f"fill of macro {m} under traffic")
+        self.model.macros[m].forget(range(lo, hi + 1))
+        self.emit("efill", m, lo, hi, seed)
+
+    def engine_scan(self, m, lo, hi):
+        """Engine reads of every row of lo..hi, checked against the shadow."""
+        if m in self.traffic_on:
+            raise ModelError(f"scan of macro {m} under traffic")
+        self.emit("escan", m, lo, hi)
+
+    def port_check(self, macros):
+        """Check every engine access of these history macros on the macro ports."""
+        self.emit("portchk", sum(1 << m for m in macros))
+
+    def read_field(self, addr, lsb, width, low, high):
+        self.emit("rdf", addr, lsb, width, low, high)
+
+    # transparent tester
+
+    def tt_range(self, lo, hi):
+        model = self.model
+        if lo > model.tt_hi:
+            self.write(cm.TT_HI, hi, err=0)
+            self.write(cm.TT_LO, lo, err=0)
+        else:
+            self.write(cm.TT_LO, lo, err=0)
+            self.write(cm.TT_HI, hi, err=0)
+
+    def tt_start(self, lo=None, hi=None, target=None, tracked=(), traffic=None):
+        """Set the range and enable the sweep, with TARGET_GO when a target is given."""
+        if lo is not None:
+            self.tt_range(lo, hi)
+        if traffic is None:
+            traffic = [m for m in self.traffic_on if m < self.cfg.num_hist]
+        data = cm.TT_SWEEP
+        if target is not None:
+            data |= target << 4 | cm.TT_TARGET_GO
+        self.write(cm.TT_CTRL, data, err=0)
+        self.model.tt_sweep_start(tracked, traffic)
+
+    def tt_wait_passes(self, m, passes, cycles, traffic_rows=()):
+        """Poll the pass count of a tracked macro; the model runs the passes."""
+        model = self.model
+        if m not in model.tt_tracked:
+            raise ModelError(f"macro {m} is not tracked by the sweep")
+        fails = []
+        while model.tt_passes[m] < passes:
+            fails += model.tt_pass(m, traffic_rows)
+        self.poll(cm.TT_COUNT0 + 4 * m, 0xFFFF, passes, cycles)
+        return fails
+
+    def tt_stop(self, cycles=400):
+        """Clear SWEEP and wait for the tester to leave its word."""
+        self.tt_clear()
+        self.tt_wait_stopped(cycles)
+
+    def tt_clear(self):
+        self.write(cm.TT_CTRL, self.model.tt_ctrl & ~cm.TT_SWEEP, err=0)
+
+    def tt_wait_stopped(self, cycles=400):
+        self.poll(cm.TT_STATUS, 1, 0, cycles)
+        self.model.tt_sweep_stop()
+
+    def tt_rotation(self, rounds):
+        """Pass counts of the history macros as a sweep in index order leaves them."""
+        self.emit("ttrot", rounds)
+
+    def tt_pass_time(self, m, limit=2 * TT_PASS_REQUIREMENT):
+        """TARGET_GO to an idle tester, timed to the TT_PASS interrupt of the pass."""
+        if self.model.tt_running:
+            raise ModelError("a timed pass needs an idle tester")
+        self.write(cm.EVENT, cm.EVENT_BITS)
+        self.write(cm.IRQ_EN, cm.EV_TT_PASS)
+        data = cm.TT_SWEEP | m << 4 | cm.TT_TARGET_GO
+        self.model.write(cm.TT_CTRL, data)
+        self.model.tt_sweep_start([m], [h for h in self.traffic_on if h < self.cfg.num_hist])
+        self.emit("ttgo", data, limit)
+        self.model.tt_pass(m)
+
+    def tt_watch(self, m, on=True):
+        """Flag a non-solid write to the macro after its first solid write."""
+        self.emit("ttwatch", m, int(on))
+
+    def tt_counts(self, macros=None):
+        for m in range(self.cfg.num_hist) if macros is None else macros:
+            self.read(cm.TT_COUNT0 + 4 * m)
+
+    # redundancy analysis
+
+    def check_analysis(self, macros=None, notes=True):
+        """ANA and PROPOSAL of the macros; notes print the reference and the solver."""
+        model = self.model
+        if notes:
+            for m, count, verdict, overflow, spares, proposal, solver in model.analysis_log:
+                self.note(f"macro {m}: {count} records, reference {verdict}"
+                          + (" overflow" if overflow else "")
+                          + f" {spares} new {proposal}, solver {solver}")
+            model.analysis_log.clear()
+        for m in range(self.cfg.num_macros) if macros is None else macros:
+            self.read(cm.ANA0 + 4 * m)
+            self.read(cm.PROPOSAL0 + 4 * m)
+
+    def poll_all(self, deadline, checks):
+        """Poll each (addr, care, value) in turn, all within deadline cycles."""
+        self.emit("pollall", deadline, len(checks), *[v for c in checks for v in c])
+
+    def wait_analysis(self, macros, deadline=64):
+        model = self.model
+        self.poll_all(deadline, [(cm.ANA0 + 4 * m, 0x1F, model.ana[m]) for m in macros])
 
     # TAP
 

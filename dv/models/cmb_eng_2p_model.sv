@@ -29,6 +29,16 @@ module cmb_eng_2p_model #(
   int unsigned row_hi;
   int unsigned random_state = 32'h2545_f491;
 
+  // sequential fill or read of a row range
+  typedef enum int {
+    SCAN_NONE,
+    SCAN_FILL,
+    SCAN_READ
+  } scan_e;
+  scan_e scan_mode;
+  int unsigned scan_row;
+  int unsigned scan_hi;
+
   bit check_pending;
   int unsigned check_row;
   logic [W-1:0] check_expected;
@@ -84,6 +94,22 @@ module cmb_eng_2p_model #(
 
   function automatic void stop();
     running = 1'b0;
+  endfunction
+
+  function automatic void start_scan(bit fill, int seed, int lo, int hi);
+    if (lo < 0 || hi < lo || hi >= DEPTH || running) begin
+      $error("%m: scan of rows %0d..%0d is not valid", lo, hi);
+      return;
+    end
+    if (fill) random_state = seed * 32'h9e37_79b9 ^ 32'h1b87_3593;
+    if (random_state == 0) random_state = 32'h2545_f491;
+    scan_mode = fill ? SCAN_FILL : SCAN_READ;
+    scan_row  = lo;
+    scan_hi   = hi;
+  endfunction
+
+  function automatic bit scanning();
+    return scan_mode != SCAN_NONE || check_pending;
   endfunction
 
   function automatic void set_pattern_alternate(bit on);
@@ -162,7 +188,15 @@ module cmb_eng_2p_model #(
       raddr_o <= random_row();
       waddr_o <= random_row();
       wdata_o <= random_word();
+    end else if (scan_mode != SCAN_NONE && scan_row <= scan_hi) begin
+      re_o <= scan_mode == SCAN_READ;
+      we_o <= scan_mode == SCAN_FILL;
+      raddr_o <= AW'(scan_row);
+      waddr_o <= AW'(scan_row);
+      wdata_o <= random_word();
+      scan_row++;
     end else begin
+      scan_mode = SCAN_NONE;
       re_o <= 1'b0;
       we_o <= 1'b0;
     end

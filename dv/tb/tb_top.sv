@@ -24,6 +24,10 @@ module tb_top;
   localparam int unsigned NSTREAM = cmb_pkg::NUM_STREAMS_MAX;
   localparam int unsigned CLK_HALF_PS = 1042;
   localparam int unsigned POST_REQUIREMENT = 56000;
+  localparam int unsigned TT_PASS_REQUIREMENT = 32768;
+  localparam logic [11:0] TT_CTRL = 12'h300;
+  localparam logic [11:0] TT_COUNT0 = 12'h340;
+  localparam int unsigned MAX_PORT_REPORTS = 10;
   localparam int unsigned NARGS = 12;
   localparam int unsigned MAX_SCAN = 1024;
 
@@ -242,7 +246,10 @@ module tb_top;
     OP_TRAFFIC_STOP,
     OP_FORCE0,
     OP_FORCE1,
-    OP_RELEASE
+    OP_RELEASE,
+    OP_PATTERN,
+    OP_FILL,
+    OP_SCAN
   } macro_op_e;
 
   event macro_event;
@@ -253,6 +260,13 @@ module tb_top;
   int unsigned traffic_errors[NM];
   int unsigned traffic_checked[NM];
   logic [NM-1:0] traffic_on;
+  logic [NH-1:0] scan_busy;
+
+  // engine against macro ports, and the writes after a March begins
+  logic [NH-1:0] port_check;
+  int unsigned port_errors;
+  logic [NH-1:0] watch_on;
+  logic [NH-1:0] watch_solid;
 
   // directed engine accesses, merged with the traffic models
   logic [NM-1:0] dir_re;
@@ -353,6 +367,68 @@ module tb_top;
 
     `CMB_FAULT_DISPATCH(i, HW + 1)
     `CMB_SPARE_FORCE(i, HW + 1, dut.g_hist[i].u_collar)
+
+    always @(macro_event) begin
+      if (macro_sel == i) begin
+        case (macro_op)
+          OP_PATTERN: u_eng.set_pattern_alternate(arg[1][0]);
+          OP_FILL: u_eng.start_scan(1'b1, int'(arg[3]), int'(arg[1]), int'(arg[2]));
+          OP_SCAN: u_eng.start_scan(1'b0, 0, int'(arg[1]), int'(arg[2]));
+          default: ;
+        endcase
+      end
+    end
+
+    always @(posedge clk) scan_busy[i] <= u_eng.scanning();
+  end
+
+  // An engine access must reach the macro in its own cycle, in functional and in
+  // transparent mode alike. Only macros without a remap or column entry are checked.
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int i = 0; i < NH; i++) begin
+        if (port_check[i] && eng_hist_re[i] === 1'b1 &&
+            (mem_hist_re[i] !== 1'b1 || mem_hist_raddr[i] !== eng_hist_raddr[i])) begin
+          port_errors++;
+          if (port_errors <= MAX_PORT_REPORTS) begin
+            fail($sformatf(
+                 "macro %0d: engine read of row %0d not on the macro port (re %b row %0d)",
+                 i,
+                 eng_hist_raddr[i],
+                 mem_hist_re[i],
+                 mem_hist_raddr[i]
+                 ));
+          end
+        end
+        if (port_check[i] && eng_hist_we[i] === 1'b1 &&
+            (mem_hist_we[i] !== 1'b1 || mem_hist_waddr[i] !== eng_hist_waddr[i] ||
+             mem_hist_wdata[i] !== {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]})) begin
+          port_errors++;
+          if (port_errors <= MAX_PORT_REPORTS) begin
+            fail($sformatf(
+                 "macro %0d: engine write of row %0d not on the macro port (we %b row %0d data %h)",
+                 i,
+                 eng_hist_waddr[i],
+                 mem_hist_we[i],
+                 mem_hist_waddr[i],
+                 mem_hist_wdata[i]
+                 ));
+          end
+        end
+        if (watch_on[i] && mem_hist_we[i] === 1'b1) begin
+          if (mem_hist_wdata[i] === '0 || mem_hist_wdata[i] === '1) begin
+            watch_solid[i] = 1'b1;
+          end else if (watch_solid[i]) begin
+            fail($sformatf(
+                 "macro %0d: write of %h to row %0d after the March began",
+                 i,
+                 mem_hist_wdata[i],
+                 mem_hist_waddr[i]
+                 ));
+          end
+        end
+      end
+    end
   end
 
   // hash head macros
@@ -618,6 +694,114 @@ module tb_top;
                 ));
   endtask
 
+  // polls that must all match within one deadline
+  task automatic poll_all(longint deadline, int unsigned count);
+    logic [31:0] data;
+    logic [255:0] item[3];
+    bit err;
+    longint start;
+    start = cycle;
+    for (int n = 0; n < int'(count); n++) begin
+      for (int i = 0; i < 3; i++) begin
+        if ($fscanf(fd, "%h", item[i]) != 1) begin
+          fail("pollall: stimulus ends early");
+          return;
+        end
+      end
+      forever begin
+        apb_read(item[0][11:0], data, err);
+        if (!err && (data & item[1][31:0]) == item[2][31:0]) break;
+        if (cycle - start > deadline) begin
+          fail($sformatf(
+               "%h: %h & %h not %h within %0d cycles",
+               item[0][11:0],
+               data,
+               item[1][31:0],
+               item[2][31:0],
+               deadline
+               ));
+          break;
+        end
+      end
+    end
+  endtask
+
+  task automatic read_field(logic [11:0] addr, int lsb, int width, logic [31:0] low,
+                            logic [31:0] high);
+    logic [31:0] data;
+    logic [31:0] field;
+    bit err;
+    apb_read(addr, data, err);
+    field = (data >> lsb) & ((32'd1 << width) - 1);
+    if (err || field < low || field > high) begin
+      fail($sformatf(
+           "read of %h: bits %0d+:%0d of %h outside %0d to %0d", addr, lsb, width, data, low, high
+           ));
+    end
+  endtask
+
+  task automatic engine_scan(macro_op_e op, int unsigned m, int lo, int hi, int seed);
+    macro_op = op;
+    macro_sel = m;
+    arg[1] = 256'(lo);
+    arg[2] = 256'(hi);
+    arg[3] = 256'(seed);
+    ->macro_event;
+    #1;
+    repeat (2) @(posedge clk);
+    while (scan_busy[m]) @(posedge clk);
+  endtask
+
+  // one transparent pass started by a TT_CTRL write, timed to the TT_PASS interrupt
+  task automatic tt_pass_time(logic [31:0] data, longint limit);
+    longint start;
+    longint taken;
+    bit err;
+    #1;
+    start = cycle;
+    u_apb.write_strb(TT_CTRL, data, 4'hf, err);
+    if (err) fail("TT_CTRL write refused");
+    while (irq !== 1'b1 && cycle - start <= limit) @(posedge clk);
+    taken = cycle - start;
+    if (irq !== 1'b1) begin
+      fail($sformatf("TT_PASS not seen within %0d cycles", limit));
+      return;
+    end
+    $display("tt pass: %0d cycles (requirement %0d)", taken, TT_PASS_REQUIREMENT);
+    if (taken > longint'(TT_PASS_REQUIREMENT)) begin
+      fail($sformatf("transparent pass took %0d cycles, above %0d", taken, TT_PASS_REQUIREMENT));
+    end
+  endtask
+
+  // pass counts of a sweep in index order: one higher on a cyclic run of macros
+  task automatic tt_rotation(int unsigned rounds);
+    logic [31:0] data;
+    int unsigned passes[NH];
+    int unsigned low;
+    int unsigned high;
+    int unsigned steps;
+    bit err;
+    string text;
+    text = "";
+    for (int m = 0; m < NH; m++) begin
+      apb_read(TT_COUNT0 + 12'(4 * m), data, err);
+      passes[m] = data[15:0];
+      text = {text, $sformatf(" %0d", passes[m])};
+      $display("macro %0d: %0d transparent passes, %0d words skipped, %0d fails", m, passes[m],
+               data[23:16], data[31:24]);
+    end
+    low   = passes[0];
+    high  = passes[0];
+    steps = 0;
+    for (int m = 0; m < NH; m++) begin
+      if (passes[m] < low) low = passes[m];
+      if (passes[m] > high) high = passes[m];
+      if (passes[m] != passes[(m+1)%NH]) steps++;
+    end
+    if (high - low > 1 || steps > 2) fail($sformatf("pass counts%s are not a sweep", text));
+    if (low < rounds) fail($sformatf("pass counts%s below %0d rounds", text, rounds));
+  endtask
+
   task automatic scan_dr(int len, logic [255:0] din, output logic [255:0] dout);
     u_tap.scan_dr(len, din, dout);
   endtask
@@ -852,6 +1036,33 @@ module tb_top;
           start_at_release(int'(arg[0]), int'(arg[1]), arg[2], arg[3][11:0], arg[4][31:0]);
         end
         "waves": check_waves();
+        "trpat": if (read_args(2)) dispatch(OP_PATTERN, int'(arg[0]));
+        "efill":
+        if (read_args(4)) begin
+          engine_scan(OP_FILL, int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]));
+        end
+        "escan":
+        if (read_args(3)) engine_scan(OP_SCAN, int'(arg[0]), int'(arg[1]), int'(arg[2]), 0);
+        "portchk": if (read_args(1)) port_check = NH'(arg[0]);
+        "ttwatch":
+        if (read_args(2)) begin
+          if (arg[1][0]) begin
+            watch_on[int'(arg[0])] = 1'b1;
+            watch_solid[int'(arg[0])] = 1'b0;
+          end else begin
+            if (watch_on[int'(arg[0])] && !watch_solid[int'(arg[0])]) begin
+              fail($sformatf("macro %0d: no March write seen", arg[0]));
+            end
+            watch_on[int'(arg[0])] = 1'b0;
+          end
+        end
+        "ttgo": if (read_args(2)) tt_pass_time(arg[0][31:0], longint'(arg[1]));
+        "ttrot": if (read_args(1)) tt_rotation(int'(arg[0]));
+        "rdf":
+        if (read_args(5)) begin
+          read_field(arg[0][11:0], int'(arg[1]), int'(arg[2]), arg[3][31:0], arg[4][31:0]);
+        end
+        "pollall": if (read_args(2)) poll_all(longint'(arg[0]), int'(arg[1]));
         "irq":
         if (read_args(1)) begin
           if (irq !== arg[0][0]) fail($sformatf("irq_o is %b, expected %b", irq, arg[0][0]));
@@ -897,6 +1108,10 @@ module tb_top;
     dir_addr = '0;
     dir_wdata = '0;
     traffic_on = '0;
+    port_check = '0;
+    port_errors = 0;
+    watch_on = '0;
+    watch_solid = '0;
     errors = 0;
     first_error = "";
     for (int m = 0; m < NM; m++) begin
