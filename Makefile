@@ -20,7 +20,7 @@ lint:
 	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
 
 test:
-	$(PYTHON) dv/run_tests.py --sim "$(SIM_RUN)" --sim-random '$(call SIM_RANDOM,SEED,DUT)' --jobs $(JOBS) --build $(BUILD)/test
+	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS)
 
 elab:
 	mkdir -p $(BUILD)/elab
