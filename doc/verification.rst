@@ -384,3 +384,42 @@ was also run with planted protocol bugs (a late abort, a hold window that
 ends before W2's acceptance, an abort that misses R1's cycle, a stop that
 drops a word after W1), and each was found. Their cycle-by-cycle
 counterexamples are the directed cases of the transparent tests.
+
+JTAG test
+---------
+
+The JTAG test drives the TAP from OpenOCD over its remote_bitbang adapter.
+Two ``cmb_top_small`` controllers are chained TDI to TDO, each with SRAM
+models on its four macros and a fuse box model that answers zero words.
+Controller 0 is next to the adapter's TDI and runs POST on its own.
+Controller 1 is next to TDO, waits for RELEASE and has one cell of macro 0
+stuck at 1 (row 5, physical bit 9). A C++ harness around the Verilated design
+serves the protocol on a free loopback port and runs five ``clk_i`` cycles
+after every pin write, so TCK runs at one tenth of the engine clock. The
+harness starts from a random register state. It fails the test on any design
+or model error, after 120 s, or after 2,000,000 engine cycles.
+
+The runner works out every expected value in the reference model, with the
+same fault and register writes, and passes them to the OpenOCD script. The
+script checks the following steps. Every poll ends after 64 scans.
+
+.. table::
+
+   ================================ =============================================
+   step                             checked
+   ================================ =============================================
+   IDCODE of each controller        32'h1CB0_0001
+   controller 0 under IJTAG         SIBs closed, status segment after POST
+   controller 1 under IJTAG         SIBs closed, status segment at boot
+   register accesses over the       BUSY polled low, ACC_ERR clear, captured
+   access segment                   address, read data of ID and STATUS
+   RELEASE, then March C- over      status segment at RUN_DONE, ``RUN_FAILS``,
+   rows 2 to 13 of macros 0 and 2   ``CAP_INFO``, ``CAP_EXP0``, ``CAP_READ0``,
+                                    ``MACRO_FAIL``, ``FAIL_CNT0``, ``EVENT``
+   diagnostic snapshot              every field, once DIAG_PENDING reads low
+   TRST                             SIBs closed, ``RUN_FAILS`` kept
+   ================================ =============================================
+
+``python3 dv/run_jtag.py`` builds the harness and runs the test, in Verilator
+only, because the stimulus comes from OpenOCD over a socket. ``make test``
+runs it. A run takes about 25 s with a clean build.

@@ -40,6 +40,8 @@ def suites(args):
                              "--verilator", vl, "--build", f"{build}/units", "--jobs", jobs]),
         ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
                            "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", jobs]),
+        ("jtag", [sys.executable, "dv/run_jtag.py", "--verilator", vl, "--build", f"{build}/jtag",
+                  "--jobs", jobs]),
         ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb.split(" -f ")[0],
                        "--build", f"{build}/bira_maps"]),
     ]
