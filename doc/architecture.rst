@@ -173,3 +173,46 @@ it takes a new one. Target-ready crosses through two TCK flops that only
 
 The register file serves the APB slave and the bridge. An APB access takes
 one wait state. When both meet in one cycle the APB access goes first.
+
+Timing
+------
+
+The whole block is synthesized against the ASAP7 slow-corner RVT libraries
+at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
+engine clock and leave the collar 30% of the cycle for its functional path.
+Before layout the design holds 129,379 cells and 33,874 registers, and the
+worst setup slack is +28.6 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
+
+.. table::
+
+   ========================= ====================================================== ==========
+   unit                      worst path                                             slack (ps)
+   ========================= ====================================================== ==========
+   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   28.6
+                             mux of the register file)
+   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      53.4
+                             compare and the write enable fan-out)
+   scheduler                 ``u_sched.mem_ready_q`` to the spare-row flops         169.9
+   March engine              ``u_march.march_mode_q`` to the spare-row flops        320.1
+   repair manager            ``u_repair.remap_q`` to ``mem_hash_wdata_o`` (column   362.1
+                             shift)
+   ========================= ====================================================== ==========
+
+.. table::
+
+   ============================== ============ ========
+   functional path                collar delay slack
+   ============================== ============ ========
+   history read and write address 40.3 ps      584.6 ps
+   history write data             193.0 ps     431.9 ps
+   history read data              172.1 ps     452.8 ps
+   hash-head read data            178.9 ps     446.0 ps
+   Huffman read data              180.6 ps     444.3 ps
+   ============================== ============ ========
+
+The APB request is registered in the setup phase so that the decode and the
+read mux start from flops. A transfer whose setup phase falls in reset is
+taken in its first access cycle and gets a second wait state. The spare-row
+write enables fan out to 65 or 73 flops per row. Synthesis leaves that net
+unbuffered for the layout, so the path is to be checked again after
+placement. The layout has not been run.

@@ -116,6 +116,9 @@ APB4 slave
    ``pslverr_o``  out 1     valid with ``pready_o``
    ============== === ===== ===========================================
 
+Every transfer takes one wait state (``pready_o`` rises in the second cycle
+of the access phase). A transfer whose setup phase falls in reset takes two.
+
 Fuse box
 ~~~~~~~~
 
