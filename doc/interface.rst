@@ -666,6 +666,83 @@ repair passes the retest, and spare-test results go to the defect records,
 so that the allocator can run again after a spare test even when the lane
 has been bound to other macros since.
 
+Repair flow, slicing and fault response
+---------------------------------------
+
+Not yet built. This section fixes the rules that the repair manager, the
+scheduler's run-time part and the fault response follow, so that the tests
+can be written against them.
+
+Repair
+~~~~~~
+
+A repairable verdict leaves a pending repair for its macro. The new entries
+merge into free entries of the repair state, and fuse entries move only when
+their spare turns out bad. Before a new spare is used it is tested in
+physical space: March C- over the two spare rows, or over every physical row
+with the compare mask set to all columns but the spare column. The bad cells
+found go to the macro's defect record, and the allocator runs again on the
+kept fail map, at most twice. The remap is applied only inside a quiesce
+window at a job boundary with the stream not live, and the macro is then
+retested with March C-. A retest fail starts at most one more repair round,
+after which the macro is unrepairable. A repair that arrives while its
+stream is live stays pending until the first job boundary at which the
+stream is not live. While it is pending its lines count as covering for new
+fails of that macro, and ECC-triggered tests of that macro are held.
+
+Slicing and ECC-triggered tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ``SLICE_PERIOD`` is not zero, a timer requests a quiesce window every
+``SLICE_PERIOD`` cycles for the next group in rotation (the hash-head and
+Huffman tables, then the history macros of each stream in turn) and runs
+March C- on the granted resources that are not live. A counter per macro
+counts ``ecc_ce_i`` events (saturating at 255). When it reaches
+``ECC_THRESH`` the macro gets a targeted test, a transparent pass for a
+history macro and a March at the next window otherwise, and the counter
+clears. An ``ecc_ue_i`` event triggers the same test at once. While
+``CTRL.LOCK`` is set, slicing and ECC-triggered tests are deferred (their
+triggers are kept) and the capture is left alone.
+
+Fault response
+~~~~~~~~~~~~~~
+
+An unrepairable history macro fences its stream. An unrepairable hash-head
+or Huffman macro fences all eight streams. A fenced collar drops engine
+accesses, reads zero and flags them. A fence raises ``mce_o``, which stays
+high until software clears it, and pulses ``job_retry_o`` for each newly
+fenced stream, so that the job scheduler retries the in-flight job. With
+``post_en_i`` low, software can restore saved fences through ``FENCE_SET``
+before it writes RELEASE.
+
+.. table::
+
+   ======== ================= ====== =================================================
+   offset   name              access content
+   ======== ================= ====== =================================================
+   0x380    ``FENCE``         RO     [7:0] fenced streams
+   0x384    ``FENCE_SET``     W1     [7:0] fence streams (no ``job_retry_o``)
+   0x388    ``FENCE_CLR``     W1     [7:0] unfence streams
+   0x38C    ``MCE``           W1C    [0] machine-check error
+   0x3A0    ``QSC_TIMEOUT``   RW     [15:0] cycles before a request is given up,
+                                     reset 1024
+   0x3A4    ``SLICE_PERIOD``  RW     [23:0] cycles between slices, 0 disables, reset 0
+   0x3A8    ``ECC_THRESH``    RW     [7:0] correctable events that trigger a test,
+                                     0 disables, reset 16
+   0x3AC    ``DROPPED``       RO     [23:0] macros dropped from the last software run
+                                     because their stream was live
+   0x400    ``ECC_CNT0``      RO     [7:0] correctable events of macro 0
+   ...      ...               ...    one word per macro, to 0x45C
+   0x480    ``ORIGIN0``       RO     macro 0: [0] ROW0, [1] ROW1, [2] COL from a field
+                                     repair (0: fuse), [4] repair pending, [5]
+                                     unrepairable
+   ...      ...               ...    one word per macro, to 0x4DC
+   ======== ================= ====== =================================================
+
+``EVENT`` bits 9 (REPAIR, a remap applied), 10 (ECC, a threshold reached), 11
+(FENCE, a fence set by the block) and 12 (QSC_TIMEOUT) are reserved for these
+units and read zero in this release.
+
 Fuse load
 ---------
 
