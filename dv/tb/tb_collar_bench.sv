@@ -74,6 +74,7 @@ module tb_collar_bench #(
   logic                           fail_flag;
   logic          [FAIL_CNT_W-1:0] fail_cnt;
   logic                           proto_err;
+  logic                           tt_busy;
 
   if (ONE_PORT) begin : g_dut
     typedef struct packed {
@@ -136,6 +137,7 @@ module tb_collar_bench #(
         .rdata_o(mem_rdata)
     );
 
+    assign tt_busy   = 1'b0;
     assign mem_re    = mem_req.cs && !mem_req.we;
     assign mem_we    = mem_req.cs && mem_req.we;
     assign mem_raddr = mem_req.addr;
@@ -157,10 +159,15 @@ module tb_collar_bench #(
       logic [WIDTH:0] data;
     } mem_wr_req_t;
 
-    rd_req_t     eng_rd_req;
-    eng_wr_req_t eng_wr_req;
-    rd_req_t     mem_rd_req;
-    mem_wr_req_t mem_wr_req;
+    rd_req_t       eng_rd_req;
+    eng_wr_req_t   eng_wr_req;
+    rd_req_t       mem_rd_req;
+    mem_wr_req_t   mem_wr_req;
+    logic          tt_idle;
+    logic          tt_done;
+    logic          tt_skip;
+    logic          tt_fail;
+    cmb_fail_rec_t tt_rec;
 
     assign eng_rd_req = '{re: eng_re, addr: eng_raddr};
     assign eng_wr_req = '{we: eng_we, addr: eng_waddr, data: eng_wdata};
@@ -191,8 +198,20 @@ module tb_collar_bench #(
         .cap_o      (cap),
         .fail_flag_o(fail_flag),
         .fail_cnt_o (fail_cnt),
-        .proto_err_o(proto_err)
+        .proto_err_o(proto_err),
+        .tt_start_i (1'b0),
+        .tt_addr_i  ('0),
+        .tt_last_i  ('0),
+        .tt_stop_i  (1'b0),
+        .tt_idle_o  (tt_idle),
+        .tt_done_o  (tt_done),
+        .tt_skip_o  (tt_skip),
+        .tt_fail_o  (tt_fail),
+        .tt_rec_o   (tt_rec)
     );
+
+    // word engine tied off, it must stay idle in transparent mode
+    assign tt_busy = !tt_idle || tt_done || tt_skip || tt_fail || tt_rec.valid;
 
     tb_collar_mem2p #(
         .DEPTH(DEPTH),
@@ -594,6 +613,7 @@ module tb_collar_bench #(
     rd_kind[slot] = RD_NONE;
     if (proto_err !== proto_ring[slot])
       fail($sformatf("proto_err %b, expected %b", proto_err, proto_ring[slot]));
+    if (tt_busy !== 1'b0) fail("transparent word engine active without a start");
 
     e = rec_ring[slot];
     if (e.set) begin

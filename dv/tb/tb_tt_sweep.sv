@@ -154,6 +154,12 @@ module tb_tt_sweep (
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
+    always @(posedge clk) begin
+      if (!rst_n && (mem_rd.re !== 1'b0 || mem_wr.we !== 1'b0)) begin
+        fail($sformatf("macro %0d accessed in reset", i));
+      end
+    end
+
     cmb_sram_2p_model #(
         .DEPTH(DEPTH),
         .PW   (PW),
@@ -244,7 +250,7 @@ module tb_tt_sweep (
     errors    = 0;
     done      = 1'b0;
     cycle     = 0;
-    rst_n     = 1'b0;
+    rst_n     = 1'b1;
     sweep     = 1'b0;
     target    = '0;
     target_go = 1'b0;
@@ -264,6 +270,11 @@ module tb_tt_sweep (
         endcase
       end
     end
+
+    // reset falls before the first clock edge because a reset that starts low
+    // has no edge, and the collars would then drive their start state to the macros
+    #1;
+    rst_n = 1'b0;
     cycles(3);
     rst_n = 1'b1;
     cycles(2);
