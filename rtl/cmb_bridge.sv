@@ -377,6 +377,7 @@ module cmb_bridge #(
   assert property (@(posedge tck_i) disable iff (!trst_ni) diag_req_q && diag_ack_sync |-> $stable(
       eng_diag_hold_q
   ));
+  assert property (@(posedge tck_i) disable iff (!trst_ni) respond |-> $stable(eng_rsp_q));
 
   // engine half
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(eng_ack_q) |-> $past(eng_req_sync));
@@ -386,6 +387,9 @@ module cmb_bridge #(
       bus_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) bus_ack_i |-> eng_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_accept |-> $stable(
+      {write_q, addr_q, wdata_q}
+  ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_ack_q |-> eng_state_q == ENG_HOLD);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    eng_snap_ack_q |=> !eng_snap_ack_q || $stable(

@@ -817,8 +817,9 @@ module tb;
     apb_expect(A_TT_CTRL, 32'h050, "target_go reads zero");
     check(!sw.tt_sweep && sw.tt_target == 5, "tt outputs");
     apb_write(A_TT_CTRL, 0, 1'b0);
-    apb_write(A_TT_HI, 2048, 1'b1);
-    expect_reject("tt_hi at the history depth");
+    // bit 11 is reserved, so 2048 writes a last word of 0
+    apb_write(A_TT_HI, 2048, 1'b0);
+    apb_expect(A_TT_HI, 0, "tt_hi reserved bit ignored");
     apb_write(A_TT_HI, 100, 1'b0);
     apb_write(A_TT_LO, 101, 1'b1);
     expect_reject("tt_lo above tt_hi");
@@ -1091,6 +1092,8 @@ module tb;
     use_drv = 1'b0;
   endtask
 
+  // a transfer held in reset is not answered; one whose setup phase is the
+  // first cycle after the release is answered with one wait state
   task automatic test_first_cycle_apb();
     int waits;
     logic [31:0] value;
@@ -1100,7 +1103,7 @@ module tb;
     psel   <= 1'b1;
     pwrite <= 1'b1;
     paddr  <= A_SKIP;
-    pwdata <= value;
+    pwdata <= 32'h5555;
     pstrb  <= 4'hF;
     @(posedge clk_i);
     penable <= 1'b1;
@@ -1108,9 +1111,16 @@ module tb;
       @(posedge clk_i);
       check(!pready, "no transfer accepted in reset");
     end
+    psel <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk_i);
     #(clk_half / 2);
     rst_ni = 1'b1;
-    waits  = 0;
+    psel   = 1'b1;
+    pwdata = value;
+    @(posedge clk_i);
+    penable <= 1'b1;
+    waits = 0;
     forever begin
       @(posedge clk_i);
       if (pready) break;

@@ -1,17 +1,17 @@
 module bridge_fv (
-    input logic                       tck_i,
-    input logic                       clk_i,
-    input logic                       trst_free,
-    input logic                       rst_free,
-    input logic                       launch_free,
-    input logic                       write_free,
-    input logic [                1:0] wdata_free,
-    input logic                       diag_free,
-    input logic                       ack_free,
-    input logic                       err_free,
-    input logic [                1:0] rdata_free,
+    input logic                         tck_i,
+    input logic                         clk_i,
+    input logic                         trst_free,
+    input logic                         rst_free,
+    input logic                         launch_free,
+    input logic                         write_free,
+    input logic [                  1:0] wdata_free,
+    input logic                         diag_free,
+    input logic                         ack_free,
+    input logic                         err_free,
+    input logic [                  1:0] rdata_free,
     input logic [cmb_pkg::STATUS_W-1:0] status_free,
-    input logic                       diag_word_free
+    input logic                         diag_word_free
 );
 
   import cmb_pkg::*;
@@ -21,9 +21,9 @@ module bridge_fv (
   localparam int unsigned QUIET_EDGES = 8;
   localparam int unsigned AGE_LIMIT = 32;
 
-  // resets start low, last RESET_EDGES edges of both clocks, and a new one
-  // starts only after QUIET_EDGES edges of both clocks with both released;
-  // rst_ni is released on a clk edge as the chip does
+  // reset model: both resets start low and each lasts RESET_EDGES edges of
+  // both clocks. A new reset starts only after QUIET_EDGES edges of both
+  // clocks with both resets released. The resets change on their own clock.
   logic rst_ni = 1'b0;
   logic trst_ni = 1'b0;
   logic [3:0] tck_quiet = '0;
@@ -60,28 +60,28 @@ module bridge_fv (
   end
 
   // tck-side stimulus, changing only at tck edges like the tap outputs
-  logic        launch;
-  logic        write;
-  logic [ 9:0] addr;
-  logic [31:0] wdata;
-  logic        diag_req;
+  logic                        launch;
+  logic                        write;
+  logic         [         9:0] addr;
+  logic         [        31:0] wdata;
+  logic                        diag_req;
 
   // engine-side stimulus and register file stand-in
-  cmb_bus_req_t bus_req;
-  logic        bus_ack;
-  cmb_bus_rsp_t bus_rsp;
-  logic [STATUS_W-1:0] status_word;
-  logic [DIAG_W-1:0] diag_word;
-  logic        diag_bit;
+  cmb_bus_req_t                bus_req;
+  logic                        bus_ack;
+  cmb_bus_rsp_t                bus_rsp;
+  logic         [STATUS_W-1:0] status_word;
+  logic         [  DIAG_W-1:0] diag_word;
+  logic                        diag_bit;
 
-  logic        busy;
-  logic        acc_err;
-  logic [ 9:0] last_addr;
-  logic [31:0] rdata;
-  logic        target_ready;
-  logic [STATUS_W-1:0] status;
-  logic        diag_pending;
-  logic [DIAG_W-1:0] diag;
+  logic                        busy;
+  logic                        acc_err;
+  logic         [         9:0] last_addr;
+  logic         [        31:0] rdata;
+  logic                        target_ready;
+  logic         [STATUS_W-1:0] status;
+  logic                        diag_pending;
+  logic         [  DIAG_W-1:0] diag;
 
   cmb_bridge u_dut (
       .tck_i         (tck_i),
@@ -147,8 +147,8 @@ module bridge_fv (
     assume (status_free[5] == (status_free[4] ^ status_free[3]));
   end
 
-  // each crossing word toggles a flag when written; the sampling domain keeps
-  // the flag as of its own last edge, so a difference means a recent write
+  // each crossing word toggles a flag when written, and the sampling domain
+  // keeps the flag as of its own last edge, so a difference means a recent write
   logic fields_toggle = 1'b0;
   logic rsp_toggle = 1'b0;
   logic hold_toggle = 1'b0;
@@ -214,7 +214,7 @@ module bridge_fv (
   always_ff @(posedge clk_i) begin
     if (perform) begin
       perform_parity <= launch_parity;
-      performed_rsp <= bus_rsp;
+      performed_rsp  <= bus_rsp;
     end
   end
 
@@ -230,7 +230,6 @@ module bridge_fv (
       assert (u_dut.eng_rsp_q == performed_rsp);
     end
   end
-
   // an access in flight ends within a bound: answered, aborted or cut by
   // trst, given that neither clock runs more than CLOCK_LIMIT edges while the
   // other stands
@@ -244,16 +243,16 @@ module bridge_fv (
 
   always_ff @(posedge tck_i) begin
     tck_toggle <= ~tck_toggle;
-    clk_seen <= clk_toggle;
-    tck_alone <= (clk_seen != clk_toggle) ? 3'd0 : tck_alone + 3'd1;
+    clk_seen   <= clk_toggle;
+    tck_alone  <= (clk_seen != clk_toggle) ? 3'd0 : tck_alone + 3'd1;
     if (!trst_ni || !u_dut.busy_q) age <= '0;
     else if (age != '1) age <= age + 6'd1;
   end
 
   always_ff @(posedge clk_i) begin
     clk_toggle <= ~clk_toggle;
-    tck_seen <= tck_toggle;
-    clk_alone <= (tck_seen != tck_toggle) ? 3'd0 : clk_alone + 3'd1;
+    tck_seen   <= tck_toggle;
+    clk_alone  <= (tck_seen != tck_toggle) ? 3'd0 : clk_alone + 3'd1;
   end
 
 `ifdef LIVE
