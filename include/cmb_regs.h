@@ -37,6 +37,10 @@
 #define CMB_TT_HI_OFFSET      0x308u
 #define CMB_TT_STATUS_OFFSET  0x30Cu
 #define CMB_TT_COUNT0_OFFSET  0x340u
+#define CMB_FENCE_OFFSET      0x380u
+#define CMB_FENCE_SET_OFFSET  0x384u
+#define CMB_FENCE_CLR_OFFSET  0x388u
+#define CMB_MCE_OFFSET        0x38Cu
 
 #define CMB_PROG_COUNT        16u
 #define CMB_MACRO_COUNT       24u
@@ -112,7 +116,9 @@
 #define CMB_EVENT_TT_FAIL_MASK     0x00000080u
 #define CMB_EVENT_TT_PASS_SHIFT    8u
 #define CMB_EVENT_TT_PASS_MASK     0x00000100u
-#define CMB_EVENT_ALL_MASK         0x000001FFu
+#define CMB_EVENT_FENCE_SHIFT      11u
+#define CMB_EVENT_FENCE_MASK       0x00000800u
+#define CMB_EVENT_ALL_MASK         0x000009FFu
 
 /* BUDGET, MASK, SKIP, ADDR_LO, ADDR_HI */
 #define CMB_BUDGET_SHIFT  0u
@@ -229,5 +235,15 @@
 #define CMB_TT_COUNT_SKIPS_MASK   0x00FF0000u
 #define CMB_TT_COUNT_FAILS_SHIFT  24u
 #define CMB_TT_COUNT_FAILS_MASK   0xFF000000u
+
+/* FENCE, FENCE_SET, FENCE_CLR: one bit per stream */
+#define CMB_STREAM_COUNT      8u
+#define CMB_FENCE_SHIFT       0u
+#define CMB_FENCE_MASK        0x000000FFu
+#define CMB_FENCE_STREAM(n)   (1u << (n))
+
+/* MCE */
+#define CMB_MCE_SHIFT 0u
+#define CMB_MCE_MASK  0x00000001u
 
 #endif

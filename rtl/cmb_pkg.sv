@@ -294,25 +294,33 @@ package cmb_pkg;
     logic [MAX_HIST-1:0][7:0]              tt_fails;
     logic                                  tt_fail_evt;
     logic                                  tt_pass_evt;
+    logic [NUM_STREAMS_MAX-1:0]            fence;
+    logic                                  mce;
+    logic                                  fence_evt;
   } cmb_regs_in_t;
 
   // register file outputs: commands and settings
   typedef struct packed {
-    logic                   start;
-    cmb_run_req_t           run;
-    logic [MAX_PWIDTH-1:0]  cmp_mask;
-    logic                   abort_run;
-    logic                   release_mem;
-    logic                   lock;
-    logic [BUDGET_W-1:0]    budget;
-    logic                   prog_we;
-    logic [3:0]             prog_idx;
-    cmb_elem_t              prog_wdata;
-    logic                   tt_sweep;
-    logic [MACRO_IDX_W-1:0] tt_target;
-    logic                   tt_target_go;
-    logic [TT_WORD_W-1:0]   tt_lo;
-    logic [TT_WORD_W-1:0]   tt_hi;
+    logic                       start;
+    cmb_run_req_t               run;
+    logic [MAX_PWIDTH-1:0]      cmp_mask;
+    logic                       abort_run;
+    logic                       release_mem;
+    logic                       lock;
+    logic [BUDGET_W-1:0]        budget;
+    logic                       prog_we;
+    logic [3:0]                 prog_idx;
+    cmb_elem_t                  prog_wdata;
+    logic                       tt_sweep;
+    logic [MACRO_IDX_W-1:0]     tt_target;
+    logic                       tt_target_go;
+    logic [TT_WORD_W-1:0]       tt_lo;
+    logic [TT_WORD_W-1:0]       tt_hi;
+    logic                       fence_set_we;
+    logic [NUM_STREAMS_MAX-1:0] fence_set;
+    logic                       fence_clr_we;
+    logic [NUM_STREAMS_MAX-1:0] fence_clr;
+    logic                       mce_clr;
   } cmb_regs_out_t;
 
   // expected bit of a test word

@@ -37,7 +37,7 @@ module cmb_regs #(
   localparam int unsigned NUM_MACROS = num_macros(CFG);
   localparam int unsigned PROG_DEPTH = (CFG.prog_depth < 16) ? CFG.prog_depth : 16;
   localparam int unsigned INDEX_W = REG_ADDR_W - 2;
-  localparam int unsigned NUM_EVENTS = 9;
+  localparam int unsigned NUM_EVENTS = 12;
   localparam int unsigned SPAN_W = ROW_W + 1;
   localparam int unsigned COUNT_W = $clog2(NUM_MACROS + 1);
   localparam logic [BUDGET_W-1:0] MAX_ACTIVE = BUDGET_W'(CFG.max_active);
@@ -79,6 +79,10 @@ module cmb_regs #(
   localparam logic [INDEX_W-1:0] IDX_TT_HI = 10'h0C2;
   localparam logic [INDEX_W-1:0] IDX_TT_STATUS = 10'h0C3;
   localparam logic [INDEX_W-1:0] IDX_TT_COUNT0 = 10'h0D0;
+  localparam logic [INDEX_W-1:0] IDX_FENCE = 10'h0E0;
+  localparam logic [INDEX_W-1:0] IDX_FENCE_SET = 10'h0E1;
+  localparam logic [INDEX_W-1:0] IDX_FENCE_CLR = 10'h0E2;
+  localparam logic [INDEX_W-1:0] IDX_MCE = 10'h0E3;
   localparam int unsigned NUM_HIST = CFG.num_hist;
   localparam logic [TT_WORD_W-1:0] TT_LAST = TT_WORD_W'(CFG.hist_depth - 1);
 
@@ -92,6 +96,10 @@ module cmb_regs #(
   localparam int unsigned EV_FUSE_ERR = 6;
   localparam int unsigned EV_TT_FAIL = 7;
   localparam int unsigned EV_TT_PASS = 8;
+  localparam int unsigned EV_FENCE = 11;
+
+  // REPAIR (9) and ECC (10) belong to units that are not built, so they stay reserved
+  localparam logic [NUM_EVENTS-1:0] EVENT_BITS = 12'h9FF;
 
   // tt_ctrl bits
   localparam int unsigned TT_SWEEP = 0;
@@ -267,6 +275,13 @@ module cmb_regs #(
         writable = 1'b1;
         read_word[NUM_EVENTS-1:0] = irq_en_q;
       end
+      IDX_FENCE: read_word[NUM_STREAMS_MAX-1:0] = hw_i.fence;
+      IDX_FENCE_SET: writable = 1'b1;
+      IDX_FENCE_CLR: writable = 1'b1;
+      IDX_MCE: begin
+        writable = 1'b1;
+        read_word[0] = hw_i.mce;
+      end
       IDX_BUDGET: begin
         writable = 1'b1;
         read_word[BUDGET_W-1:0] = budget_q;
@@ -399,6 +414,7 @@ module cmb_regs #(
     event_set[EV_FUSE_ERR] = hw_i.fuse_err_evt;
     event_set[EV_TT_FAIL] = hw_i.tt_fail_evt;
     event_set[EV_TT_PASS] = hw_i.tt_pass_evt;
+    event_set[EV_FENCE] = hw_i.fence_evt;
     event_clear = (wr_ok && acc_index == IDX_EVENT) ? acc_wdata[NUM_EVENTS-1:0] : '0;
     event_d = (event_q & ~event_clear) | event_set;
   end
@@ -437,7 +453,7 @@ module cmb_regs #(
         unique case (acc_index)
           IDX_CTRL: lock_q <= acc_wdata[CTRL_LOCK];
           IDX_RUN_CFG: run_cfg_q <= acc_wdata[2:0];
-          IDX_IRQ_EN: irq_en_q <= acc_wdata[NUM_EVENTS-1:0];
+          IDX_IRQ_EN: irq_en_q <= acc_wdata[NUM_EVENTS-1:0] & EVENT_BITS;
           IDX_BUDGET: budget_q <= acc_wdata[BUDGET_W-1:0];
           IDX_MASK: mask_q <= acc_wdata[NUM_MACROS-1:0];
           IDX_SKIP: skip_q <= acc_wdata[SKIP_W-1:0];
@@ -465,6 +481,10 @@ module cmb_regs #(
   // commands
   logic ctrl_write;
   logic prog_write;
+  logic fence_set_we_q;
+  logic fence_clr_we_q;
+  logic mce_clr_q;
+  logic [NUM_STREAMS_MAX-1:0] fence_bits_q;
 
   assign ctrl_write = wr_ok & (acc_index == IDX_CTRL);
   assign prog_write = wr_ok & (acc_index[INDEX_W-1:4] == IDX_PROG0[INDEX_W-1:4]);
@@ -477,12 +497,18 @@ module cmb_regs #(
       release_q <= 1'b0;
       prog_we_q <= 1'b0;
       tt_target_go_q <= 1'b0;
+      fence_set_we_q <= 1'b0;
+      fence_clr_we_q <= 1'b0;
+      mce_clr_q <= 1'b0;
     end else begin
       start_q <= ctrl_write & acc_wdata[CTRL_START];
       abort_q <= ctrl_write & acc_wdata[CTRL_ABORT];
       release_q <= ctrl_write & acc_wdata[CTRL_RELEASE];
       prog_we_q <= prog_write;
       tt_target_go_q <= wr_ok & (acc_index == IDX_TT_CTRL) & acc_wdata[TT_TARGET_GO];
+      fence_set_we_q <= wr_ok & (acc_index == IDX_FENCE_SET);
+      fence_clr_we_q <= wr_ok & (acc_index == IDX_FENCE_CLR);
+      mce_clr_q <= wr_ok & (acc_index == IDX_MCE) & acc_wdata[0];
 
       // run_busy is held here from the accepted start until the unit shows it
       if (ctrl_write && acc_wdata[CTRL_START]) start_pend_q <= 1'b1;
@@ -495,6 +521,10 @@ module cmb_regs #(
       prog_idx_q   <= prog_index;
       prog_wdata_q <= acc_wdata[ELEM_WORD_W-1:0];
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_valid) fence_bits_q <= acc_wdata[NUM_STREAMS_MAX-1:0];
   end
 
   // responses
@@ -546,6 +576,11 @@ module cmb_regs #(
     sw_o.tt_target_go = tt_target_go_q;
     sw_o.tt_lo = tt_lo_q;
     sw_o.tt_hi = tt_hi_q;
+    sw_o.fence_set_we = fence_set_we_q;
+    sw_o.fence_set = fence_bits_q;
+    sw_o.fence_clr_we = fence_clr_we_q;
+    sw_o.fence_clr = fence_bits_q;
+    sw_o.mce_clr = mce_clr_q;
   end
 
   assign irq_o = |(event_q & irq_en_q);

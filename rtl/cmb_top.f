@@ -22,4 +22,5 @@ cmb_transparent.sv
 cmb_bira_lane.sv
 cmb_bira_alloc.sv
 cmb_bira.sv
+cmb_fault.sv
 cmb_top.sv

@@ -238,6 +238,11 @@ module cmb_top
   cmb_remap_t    [            NM-1:0]                 proposal;
   cmb_defect_t   [            NM-1:0]                 defect;
 
+  // fault response
+  logic          [            NS-1:0]                 fence;
+  logic          [            NM-1:0]                 macro_fenced;
+  logic                                               fence_evt;
+
   // access
   cmb_access #(
       .CFG(CFG)
@@ -307,6 +312,9 @@ module cmb_top
     regs_hw.tt_word       = TT_WORD_W'(tt_word);
     regs_hw.tt_fail_evt   = tt_fail_evt;
     regs_hw.tt_pass_evt   = tt_pass_evt;
+    regs_hw.fence         = fence;
+    regs_hw.mce           = mce_o;
+    regs_hw.fence_evt     = fence_evt;
     for (int h = 0; h < NH; h++) begin
       regs_hw.tt_passes[h] = tt_passes[h];
       regs_hw.tt_skips[h]  = tt_skips[h];
@@ -408,13 +416,17 @@ module cmb_top
       .cap_i       (cap)
   );
 
-  // collar modes, registered inside each collar
+  // collar modes
+  // A fenced history macro stays in transparent mode until the tester has left it at a word
+  // boundary, because the macro could otherwise keep the inverted word of the test.
   always_comb begin
     for (int m = 0; m < NM; m++) begin
       if (march_mode[m] || !mem_ready) begin
         mode[m] = MODE_MARCH;
       end else if (m < NH && tt_sel[m%NH]) begin
         mode[m] = MODE_TRANSP;
+      end else if (macro_fenced[m]) begin
+        mode[m] = MODE_FENCED;
       end else begin
         mode[m] = MODE_FUNC;
       end
@@ -422,7 +434,7 @@ module cmb_top
   end
 
   // transparent tester
-  assign tt_block = march_mode[NH-1:0] | hold_mask[NH-1:0];
+  assign tt_block = march_mode[NH-1:0] | hold_mask[NH-1:0] | macro_fenced[NH-1:0];
 
   always_comb begin
     tt_busy         = '0;
@@ -484,6 +496,27 @@ module cmb_top
       .ana_o         (ana),
       .proposal_o    (proposal)
   );
+
+  // fault response
+  cmb_fault #(
+      .CFG(CFG)
+  ) u_fault (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ana_i         (ana),
+      .fence_set_we_i(regs_sw.fence_set_we),
+      .fence_set_i   (regs_sw.fence_set),
+      .fence_clr_we_i(regs_sw.fence_clr_we),
+      .fence_clr_i   (regs_sw.fence_clr),
+      .mce_clr_i     (regs_sw.mce_clr),
+      .fence_o       (fence),
+      .macro_fenced_o(macro_fenced),
+      .mce_o         (mce_o),
+      .job_retry_o   (job_retry_o),
+      .fence_evt_o   (fence_evt)
+  );
+
+  assign stream_fence_o = fence;
 
   // history collars
   for (genvar i = 0; i < NH; i++) begin : g_hist
@@ -642,13 +675,10 @@ module cmb_top
     assign mem_huff_wdata_o[i] = mem.data;
   end
 
-  // units that later work completes: quiesce, fences, errors
-  assign qsc_req_o      = 1'b0;
-  assign qsc_streams_o  = '0;
-  assign qsc_tables_o   = 1'b0;
-  assign mce_o          = 1'b0;
-  assign stream_fence_o = '0;
-  assign job_retry_o    = '0;
+  // quiesce, not built yet
+  assign qsc_req_o     = 1'b0;
+  assign qsc_streams_o = '0;
+  assign qsc_tables_o  = 1'b0;
 
 `ifndef SYNTHESIS
   // assertions
@@ -659,6 +689,15 @@ module cmb_top
   for (genvar h = 0; h < NH; h++) begin : g_tt_checks
     a_no_march_in_transparent :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(march_mode[h] && tt_sel[h]));
+    a_fenced_not_picked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     macro_fenced[h] && !tt_sel[h] |=> !tt_sel[h]);
+  end
+  for (genvar m = 0; m < NM; m++) begin : g_fence_checks
+    a_fenced_mode :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     macro_fenced[m] && mem_ready && !march_mode[m] && !(m < NH && tt_sel[m%NH])
+                     |-> mode[m] == MODE_FENCED);
   end
   a_quiesce_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !qsc_req_o);

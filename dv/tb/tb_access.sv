@@ -46,7 +46,7 @@ module tb;
   localparam logic [11:0] A_TT_STATUS = 12'h30C;
   localparam logic [11:0] A_TT_COUNT0 = 12'h340;
   localparam int NUM_HIST = 16;
-  localparam logic [31:0] EVENT_ALL = 32'h1FF;
+  localparam logic [31:0] EVENT_ALL = 32'h9FF;
 
 
   localparam logic [31:0] ID_VALUE = 32'h434D_4201;
@@ -303,6 +303,13 @@ module tb;
     end
   endtask
 
+  // the bridge presents the word address of the access segment as a byte address
+  always @(posedge clk_i) begin
+    if (rst_ni && bridge_req.valid && bridge_ack) begin
+      check(bridge_req.addr[1:0] == 2'b00, "bridge byte address is word aligned");
+    end
+  end
+
   task automatic clk_wait(input int n);
     repeat (n) @(posedge clk_i);
   endtask
@@ -397,6 +404,87 @@ module tb;
     rst_ni = 1'b1;
   endtask
 
+  // reference tap controller, checking the pins at every rising tck
+  typedef enum logic [3:0] {
+    TEST_LOGIC_RESET,
+    RUN_TEST_IDLE,
+    SELECT_DR,
+    CAPTURE_DR,
+    SHIFT_DR,
+    EXIT1_DR,
+    PAUSE_DR,
+    EXIT2_DR,
+    UPDATE_DR,
+    SELECT_IR,
+    CAPTURE_IR,
+    SHIFT_IR,
+    EXIT1_IR,
+    PAUSE_IR,
+    EXIT2_IR,
+    UPDATE_IR
+  } tap_state_e;
+
+  function automatic tap_state_e tap_next(input tap_state_e state, input bit tms);
+    case (state)
+      TEST_LOGIC_RESET: return tms ? TEST_LOGIC_RESET : RUN_TEST_IDLE;
+      RUN_TEST_IDLE: return tms ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_DR: return tms ? SELECT_IR : CAPTURE_DR;
+      CAPTURE_DR: return tms ? EXIT1_DR : SHIFT_DR;
+      SHIFT_DR: return tms ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: return tms ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR: return tms ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: return tms ? UPDATE_DR : SHIFT_DR;
+      UPDATE_DR: return tms ? SELECT_DR : RUN_TEST_IDLE;
+      SELECT_IR: return tms ? TEST_LOGIC_RESET : CAPTURE_IR;
+      CAPTURE_IR: return tms ? EXIT1_IR : SHIFT_IR;
+      SHIFT_IR: return tms ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: return tms ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR: return tms ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: return tms ? UPDATE_IR : SHIFT_IR;
+      default: return tms ? SELECT_DR : RUN_TEST_IDLE;
+    endcase
+  endfunction
+
+  tap_state_e tap_ref = TEST_LOGIC_RESET;
+  logic [3:0] ir_ref = IR_IDCODE;
+  logic [3:0] ir_shift_ref = '0;
+  logic [31:0] idcode_ref = '0;
+  logic bypass_ref = 1'b0;
+  bit arc_seen[16][2];
+
+  always @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      tap_ref = TEST_LOGIC_RESET;
+      ir_ref  = IR_IDCODE;
+    end else begin
+      check(tdo_oe_o == (tap_ref == SHIFT_DR || tap_ref == SHIFT_IR), $sformatf(
+            "tdo enable in %s", tap_ref.name()));
+      if (tap_ref == SHIFT_IR) check(tdo_o == ir_shift_ref[0], "tdo in shift-ir");
+      if (tap_ref == SHIFT_DR && ir_ref != IR_IJTAG) begin
+        check(tdo_o == ((ir_ref == IR_IDCODE) ? idcode_ref[0] : bypass_ref), $sformatf(
+              "tdo in shift-dr, instruction %b", ir_ref));
+      end
+      arc_seen[tap_ref][tms_i] = 1'b1;
+
+      case (tap_ref)
+        TEST_LOGIC_RESET: ir_ref = IR_IDCODE;
+        CAPTURE_IR: ir_shift_ref = 4'b0101;
+        SHIFT_IR: ir_shift_ref = {tdi_i, ir_shift_ref[3:1]};
+        UPDATE_IR: ir_ref = ir_shift_ref;
+        CAPTURE_DR: begin
+          idcode_ref = CFG.idcode;
+          bypass_ref = 1'b0;
+        end
+        SHIFT_DR: begin
+          idcode_ref = {tdi_i, idcode_ref[31:1]};
+          bypass_ref = tdi_i;
+        end
+        default: ;
+      endcase
+      tap_ref = tap_next(tap_ref, tms_i);
+    end
+  end
+
   // tap master
   bit open_s;
   bit open_a;
@@ -423,15 +511,34 @@ module tb;
     open_d = 0;
   endtask
 
+  // pause_scans sends every scan once through Pause at a random bit, the last
+  // bit included, for pause_cycles cycles
+  bit pause_scans = 1'b0;
+  int pause_cycles = 3;
+
+  // from Exit1, back to Shift or, after the last bit, on to Exit2
+  task automatic pause_hold(input bit last);
+    tms_seq(1'b0);
+    repeat (pause_cycles) begin
+      tms_seq(1'b0);
+      check(!tdo_oe_o, "tdo disabled in pause");
+    end
+    tms_seq(1'b1);
+    if (!last) tms_seq(1'b0);
+  endtask
+
   task automatic ir_scan(input logic [3:0] ir, output logic [3:0] cap);
     bit tdo;
+    int pause_at;
+    pause_at = pause_scans ? int'($urandom % 4) : -1;
     tms_seq(1'b1);
     tms_seq(1'b1);
     tms_seq(1'b0);
     tms_seq(1'b0);
     for (int i = 0; i < 4; i++) begin
-      tck_step(i == 3, ir[i], tdo);
+      tck_step(i == 3 || i == pause_at, ir[i], tdo);
       cap[i] = tdo;
+      if (i == pause_at) pause_hold(i == 3);
     end
     tms_seq(1'b1);
     tms_seq(1'b0);
@@ -442,15 +549,18 @@ module tb;
                          output logic [CHAIN_MAX-1:0] dout);
     bit tdo;
     bit oe_seen;
+    int pause_at;
+    pause_at = pause_scans ? int'($urandom % len) : -1;
     dout = '0;
     oe_seen = 1'b1;
     tms_seq(1'b1);
     tms_seq(1'b0);
     tms_seq(1'b0);
     for (int i = 0; i < len; i++) begin
-      tck_step(i == len - 1, din[i], tdo);
+      tck_step(i == len - 1 || i == pause_at, din[i], tdo);
       dout[i] = tdo;
       oe_seen &= tdo_oe_o;
+      if (i == pause_at) pause_hold(i == len - 1);
     end
     check(oe_seen, "tdo enabled in shift-dr");
     tms_seq(1'b1);
@@ -684,7 +794,7 @@ module tb;
         12'h2E0,
         12'h310,
         12'h33C,
-        12'h380,
+        12'h390,
         12'hFFC
     };
     logic [31:0] data;
@@ -1331,6 +1441,115 @@ module tb;
     ijtag_scan(1'b1, 1'b1, 1'b0, '0, '0, st, acc, dg);
   endtask
 
+  function automatic int arcs_missing();
+    int missing = 0;
+    foreach (arc_seen[state, tms]) if (!arc_seen[state][tms]) missing++;
+    return missing;
+  endfunction
+
+  // random tms walk until every arc of the state diagram has been taken
+  task automatic test_tap_walk();
+    int steps;
+    bit tms;
+    bit tdi;
+    bit unused;
+    tap_reset_tms();
+    for (steps = 0; steps < 20000 && arcs_missing() != 0; steps++) begin
+      tms = 1'($urandom);
+      tdi = 1'($urandom);
+
+      // an instruction shifted as 4'b0100 would select the sib network, whose
+      // updates could launch accesses, so the bit that would complete it is set
+      if (tap_ref == SHIFT_IR && ir_shift_ref[3:1] == 3'b100) tdi = 1'b1;
+      tck_step(tms, tdi, unused);
+    end
+    check(arcs_missing() == 0, $sformatf("%0d tap arcs never taken", arcs_missing()));
+    tap_reset_tms();
+  endtask
+
+  // scans held in Pause-IR and Pause-DR, then a bridge access through paused scans
+  task automatic test_pause_scans();
+    logic [31:0] value;
+    logic [31:0] data;
+    bit err;
+    pause_scans = 1'b1;
+    for (int k = 0; k < 3; k++) begin
+      pause_cycles = 1 + k * 3;
+      test_idcode_bypass();
+    end
+    pause_cycles = 5;
+    tap_setup();
+    for (int k = 0; k < 4; k++) begin
+      value = 32'($urandom) & 32'hFFFF;
+      tap_write(A_SKIP, value, 1'b0);
+      apb_expect(A_SKIP, value, "tap write through paused scans");
+      value = $urandom;
+      apb_write(A_CMP_MASK0, value, 1'b0);
+      tap_read(A_CMP_MASK0, data, err);
+      check(!err && data == value, "tap read through paused scans");
+    end
+    pause_scans = 1'b0;
+    tap_reset_tms();
+  endtask
+
+  // a diagnostic request outstanding when the engine is reset stays pending
+  // and is answered with a snapshot taken after the reset
+  task automatic test_diag_reset();
+    logic [STATUS_W-1:0] st;
+    logic [43:0] acc;
+    logic [DIAG_W-1:0] dg;
+    logic [DIAG_W-1:0] old_diag;
+    logic [DIAG_W-1:0] new_diag;
+    int polls;
+    tap_setup();
+
+    t_capture = random_capture();
+    t_run_fails = 16'($urandom);
+    old_diag = {t_capture, t_run_fails};
+    ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+    ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+    tck_wait(8);
+    clk_wait(8);
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    check(dg == old_diag, "diag snapshot before the engine reset");
+    tck_wait(8);
+    clk_wait(8);
+
+    t_capture = random_capture();
+    t_run_fails = ~old_diag[15:0];
+    new_diag = {t_capture, t_run_fails};
+
+    // request with the engine clock stopped; the closing update is the request
+    clk_run = 1'b0;
+    tck_wait(2);
+    ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    check(st[11], "diag pending while the engine clock stands");
+    rst_ni = 1'b0;
+    tck_wait(8);
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    check(!st[1], "target ready low in reset");
+    check(st[11], "diag request kept through the engine reset");
+
+    clk_run = 1'b1;
+    clk_wait(3);
+    #(clk_half / 2);
+    rst_ni = 1'b1;
+    polls  = 0;
+    do begin
+      ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+      polls++;
+    end while ((st[11] || !st[1]) && polls < 100);
+    check(!st[11] && st[1], "diag request answered after the engine reset");
+    ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    check(dg == new_diag, "diag snapshot taken after the engine reset");
+    tck_wait(8);
+    clk_wait(8);
+    ijtag_scan(1'b1, 1'b1, 1'b0, '0, '0, st, acc, dg);
+  endtask
+
   // trst at many points after the update-dr of a write
   task automatic test_trst_sweep(input int points);
     logic [31:0] old_value;
@@ -1430,6 +1649,7 @@ module tb;
   task automatic tap_suite();
     test_tap_access();
     test_snapshots();
+    test_diag_reset();
   endtask
 
   task automatic set_ratio(input int unsigned tck_ps, input int unsigned clk_ps);
@@ -1484,6 +1704,10 @@ module tb;
     test_idcode_bypass();
     note("test_sib()");
     test_sib();
+    note("test_tap_walk()");
+    test_tap_walk();
+    note("test_pause_scans()");
+    test_pause_scans();
 
     // 50 MHz tck, 480 MHz clk
     note("tap_suite()");

@@ -1,0 +1,490 @@
+module tb;
+
+  import cmb_pkg::*;
+
+`ifdef CMB_SMALL
+  localparam cmb_cfg_t CFG = CMB_CFG_SMALL;
+`else
+  localparam cmb_cfg_t CFG = CMB_CFG_DEFAULT;
+`endif
+  localparam int unsigned NM = num_macros(CFG);
+  localparam int unsigned NH = CFG.num_hist;
+  localparam int unsigned NS = NUM_STREAMS_MAX;
+  localparam int unsigned STREAM_COUNT = num_streams(CFG);
+  localparam logic [NS-1:0] ALL_STREAMS = NS'((1 << STREAM_COUNT) - 1);
+  localparam int unsigned FENCE_LATENCY = 2;
+  localparam int unsigned RANDOM_CYCLES = 40000;
+
+  logic              clk;
+  logic              rst_n;
+  cmb_ana_t [NM-1:0] ana;
+  logic              fence_set_we;
+  logic     [NS-1:0] fence_set;
+  logic              fence_clr_we;
+  logic     [NS-1:0] fence_clr;
+  logic              mce_clr;
+  logic     [NS-1:0] fence;
+  logic     [NM-1:0] macro_fenced;
+  logic              mce;
+  logic     [NS-1:0] job_retry;
+  logic              fence_evt;
+
+  cmb_fault #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .ana_i         (ana),
+      .fence_set_we_i(fence_set_we),
+      .fence_set_i   (fence_set),
+      .fence_clr_we_i(fence_clr_we),
+      .fence_clr_i   (fence_clr),
+      .mce_clr_i     (mce_clr),
+      .fence_o       (fence),
+      .macro_fenced_o(macro_fenced),
+      .mce_o         (mce),
+      .job_retry_o   (job_retry),
+      .fence_evt_o   (fence_evt)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int            errors = 0;
+
+  // reference model, two stages from a verdict edge to the fence
+  logic [NM-1:0] model_seen;
+  logic [NS-1:0] model_request;
+  logic          model_table_request;
+  logic [NS-1:0] model_fence;
+  logic          model_table;
+  logic          model_mce;
+  logic [NS-1:0] model_retry;
+  logic          model_evt;
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [NS-1:0] set;
+    logic [NS-1:0] clr;
+    if (!rst_n) begin
+      model_seen          = '0;
+      model_request       = '0;
+      model_table_request = 1'b0;
+      model_fence         = '0;
+      model_table         = 1'b0;
+      model_mce           = 1'b0;
+      model_retry         = '0;
+      model_evt           = 1'b0;
+    end else begin
+      set                 = fence_set_we ? (fence_set & ALL_STREAMS) : '0;
+      clr                 = fence_clr_we ? (fence_clr & ALL_STREAMS) : '0;
+      model_retry         = model_request & ~model_fence;
+      model_evt           = (model_request != '0);
+      model_mce           = (model_mce && !mce_clr) || (model_request != '0);
+      model_fence         = (model_fence & ~clr) | set | model_request;
+      model_table         = model_table_request || (model_table && clr == '0);
+
+      model_request       = '0;
+      model_table_request = 1'b0;
+      for (int m = 0; m < NM; m++) begin
+        if (ana[m].verdict == VERDICT_UNREPAIRABLE && !model_seen[m]) begin
+          if (m < NH) begin
+            model_request[m/2] = 1'b1;
+          end else begin
+            model_request       = ALL_STREAMS;
+            model_table_request = 1'b1;
+          end
+        end
+        model_seen[m] = (ana[m].verdict == VERDICT_UNREPAIRABLE);
+      end
+    end
+  end
+
+  function automatic logic [NM-1:0] model_macros();
+    logic [NM-1:0] fenced;
+    for (int m = 0; m < NM; m++) begin
+      fenced[m] = (m < NH) ? model_fence[m/2] : model_table;
+    end
+    return fenced;
+  endfunction
+
+  // outputs against the model, and monitors for the directed checks
+  int unsigned retry_count[NS];
+  int unsigned evt_count;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (fence !== model_fence) begin
+        $error("fence %02h, expected %02h", fence, model_fence);
+        errors++;
+      end
+      if (macro_fenced !== model_macros()) begin
+        $error("macro fences %h, expected %h", macro_fenced, model_macros());
+        errors++;
+      end
+      if (mce !== model_mce) begin
+        $error("mce %b, expected %b", mce, model_mce);
+        errors++;
+      end
+      if (job_retry !== model_retry) begin
+        $error("job retry %02h, expected %02h", job_retry, model_retry);
+        errors++;
+      end
+      if (fence_evt !== model_evt) begin
+        $error("fence event %b, expected %b", fence_evt, model_evt);
+        errors++;
+      end
+      for (int s = 0; s < NS; s++) retry_count[s] += int'(job_retry[s]);
+      evt_count += int'(fence_evt);
+    end
+  end
+
+  // stimulus
+  task automatic idle_inputs();
+    fence_set_we = 1'b0;
+    fence_set    = NS'($urandom());
+    fence_clr_we = 1'b0;
+    fence_clr    = NS'($urandom());
+    mce_clr      = 1'b0;
+  endtask
+
+  task automatic set_verdict(int m, cmb_verdict_e verdict);
+    ana[m].verdict    = verdict;
+    ana[m].overflow   = 1'($urandom());
+    ana[m].new_spares = 2'($urandom());
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    #1;
+    check_reset_values("in reset");
+    @(negedge clk);
+    for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
+    idle_inputs();
+    @(negedge clk);
+    rst_n = 1'b1;
+    clear_counts();
+  endtask
+
+  task automatic check_reset_values(string where);
+    if (fence !== '0 || macro_fenced !== '0 || mce !== 1'b0 || job_retry !== '0 ||
+        fence_evt !== 1'b0) begin
+      $error("%s: outputs not at reset values", where);
+      errors++;
+    end
+  endtask
+
+  task automatic clear_counts();
+    for (int s = 0; s < NS; s++) retry_count[s] = 0;
+    evt_count = 0;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic write_set(logic [NS-1:0] value);
+    @(negedge clk);
+    fence_set_we = 1'b1;
+    fence_set    = value;
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic write_clr(logic [NS-1:0] value);
+    @(negedge clk);
+    fence_clr_we = 1'b1;
+    fence_clr    = value;
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic write_mce_clr();
+    @(negedge clk);
+    mce_clr = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  task automatic expect_state(string name, logic [NS-1:0] exp_fence, logic exp_table, logic exp_mce,
+                              logic [NS-1:0] exp_retries, int unsigned exp_evts);
+    logic [NM-1:0] exp_macros;
+    for (int m = 0; m < NM; m++) exp_macros[m] = (m < NH) ? exp_fence[m/2] : exp_table;
+    if (fence !== exp_fence) begin
+      $error("%s: fence %02h, expected %02h", name, fence, exp_fence);
+      errors++;
+    end
+    if (macro_fenced !== exp_macros) begin
+      $error("%s: macro fences %h, expected %h", name, macro_fenced, exp_macros);
+      errors++;
+    end
+    if (mce !== exp_mce) begin
+      $error("%s: mce %b, expected %b", name, mce, exp_mce);
+      errors++;
+    end
+    for (int s = 0; s < NS; s++) begin
+      if (retry_count[s] != int'(exp_retries[s])) begin
+        $error("%s: %0d retries of stream %0d, expected %0d", name, retry_count[s], s,
+               exp_retries[s]);
+        errors++;
+      end
+    end
+    if (evt_count != exp_evts) begin
+      $error("%s: %0d fence events, expected %0d", name, evt_count, exp_evts);
+      errors++;
+    end
+    clear_counts();
+  endtask
+
+  function automatic int pick_hist();
+    return $urandom_range(0, NH - 1);
+  endfunction
+
+  function automatic int pick_table();
+    return $urandom_range(NH, NM - 1);
+  endfunction
+
+  function automatic logic [NS-1:0] stream_bit(int h);
+    return NS'(1) << (h / 2);
+  endfunction
+
+  // directed cases
+  task automatic directed();
+    int h;
+    int other;
+    int t;
+    logic [NS-1:0] sw_fences;
+
+    apply_reset();
+    wait_cycles(3);
+    expect_state("after reset", '0, 1'b0, 1'b0, '0, 0);
+
+    // a history macro fences its stream within two cycles
+    h = pick_hist();
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE);
+    repeat (FENCE_LATENCY - 1) begin
+      @(negedge clk);
+      if (fence != '0) begin
+        $error("history fence before its latency");
+        errors++;
+      end
+    end
+    @(negedge clk);
+    if (fence !== stream_bit(h) || job_retry !== stream_bit(h) || !fence_evt || !mce) begin
+      $error("history fence: fence %02h retry %02h event %b mce %b", fence, job_retry, fence_evt,
+             mce);
+      errors++;
+    end
+    wait_cycles(20);
+    expect_state("history fence", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+
+    // a clear holds while the verdict stays, and mce stays until cleared
+    write_clr(stream_bit(h));
+    wait_cycles(20);
+    expect_state("cleared, verdict kept", '0, 1'b0, 1'b1, '0, 0);
+    write_mce_clr();
+    wait_cycles(2);
+    expect_state("mce cleared", '0, 1'b0, 1'b0, '0, 0);
+
+    // only a new verdict fences again
+    @(negedge clk);
+    set_verdict(h, VERDICT_NONE);
+    wait_cycles(5);
+    expect_state("verdict cleared", '0, 1'b0, 1'b0, '0, 0);
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE);
+    wait_cycles(5);
+    expect_state("verdict again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+
+    // the other bank of a fenced stream raises mce without a retry
+    if (NH > 1) begin
+      other = h ^ 1;
+      if (other >= NH) other = h - 1;
+      write_mce_clr();
+      @(negedge clk);
+      set_verdict(other, VERDICT_UNREPAIRABLE);
+      wait_cycles(5);
+      expect_state("second bank", stream_bit(h) | stream_bit(other), 1'b0, 1'b1, stream_bit(other
+                   ) & ~stream_bit(h), 1);
+      set_verdict(other, VERDICT_NONE);
+    end
+
+    // clean and repairable verdicts do nothing
+    write_clr('1);
+    write_mce_clr();
+    for (int m = 0; m < NM; m++) begin
+      @(negedge clk);
+      set_verdict(m, ($urandom_range(0, 1) != 0) ? VERDICT_CLEAN : VERDICT_REPAIR);
+    end
+    wait_cycles(5);
+    expect_state("clean and repairable", '0, 1'b0, 1'b0, '0, 0);
+
+    // software fences carry no retry, event or mce, and only existing streams take them
+    sw_fences = NS'($urandom()) | NS'(1);
+    write_set(sw_fences);
+    wait_cycles(5);
+    expect_state("software fence", sw_fences & ALL_STREAMS, 1'b0, 1'b0, '0, 0);
+    write_clr('1);
+    wait_cycles(2);
+    expect_state("software clear", '0, 1'b0, 1'b0, '0, 0);
+    write_set('1);
+    wait_cycles(2);
+    expect_state("software fence of all", ALL_STREAMS, 1'b0, 1'b0, '0, 0);
+    write_clr('1);
+
+    // a table macro fences every stream and its own class
+    if (NM > NH) begin
+      for (int m = 0; m < NM; m++) begin
+        @(negedge clk);
+        set_verdict(m, VERDICT_NONE);
+      end
+      wait_cycles(3);
+      h = pick_hist();
+      write_set(stream_bit(h));
+      clear_counts();
+      t = pick_table();
+      @(negedge clk);
+      set_verdict(t, VERDICT_UNREPAIRABLE);
+      wait_cycles(5);
+      expect_state("table fence", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS & ~stream_bit(h), 1);
+
+      // software fences of every stream do not fence the tables
+      write_clr(stream_bit(h));
+      wait_cycles(2);
+      expect_state("table fence cleared", ALL_STREAMS & ~stream_bit(h), 1'b0, 1'b1, '0, 0);
+      write_set(ALL_STREAMS);
+      wait_cycles(2);
+      expect_state("all streams by software", ALL_STREAMS, 1'b0, 1'b1, '0, 0);
+      write_clr('1);
+      write_mce_clr();
+      wait_cycles(2);
+      expect_state("all cleared", '0, 1'b0, 1'b0, '0, 0);
+    end
+
+    // two streams in one cycle give one event
+    if (STREAM_COUNT > 1) begin
+      for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
+      wait_cycles(3);
+      h = pick_hist();
+      other = (h + 2 + 2 * $urandom_range(0, STREAM_COUNT - 2)) % (2 * STREAM_COUNT);
+      if (other >= NH) other = other - 2;
+      @(negedge clk);
+      set_verdict(h, VERDICT_UNREPAIRABLE);
+      set_verdict(other, VERDICT_UNREPAIRABLE);
+      wait_cycles(5);
+      expect_state("two streams", stream_bit(h) | stream_bit(other), 1'b0, 1'b1, stream_bit(h
+                   ) | stream_bit(other), 1);
+    end
+
+    // a fence from the block wins over a clear in the same cycle
+    apply_reset();
+    h = pick_hist();
+    write_set(stream_bit(h));
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE);
+    @(negedge clk);
+    fence_clr_we = 1'b1;
+    fence_clr    = stream_bit(h);
+    mce_clr      = 1'b1;
+    @(negedge clk);
+    idle_inputs();
+    wait_cycles(3);
+    expect_state("fence over clear", stream_bit(h), 1'b0, 1'b1, '0, 1);
+
+    // reset drops every fence at once
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    #1 check_reset_values("asynchronous reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
+    clear_counts();
+    wait_cycles(3);
+    expect_state("after reset", '0, 1'b0, 1'b0, '0, 0);
+  endtask
+
+  // random traffic against the model
+  int unsigned random_fences;
+  int unsigned random_table_fences;
+  int unsigned random_resets;
+
+  always @(negedge clk) begin
+    if (rst_n && fence_evt) random_fences++;
+    if (rst_n && fence_evt && model_table) random_table_fences++;
+  end
+
+  task automatic random_traffic();
+    int roll;
+    for (int c = 0; c < RANDOM_CYCLES; c++) begin
+      @(negedge clk);
+      idle_inputs();
+      for (int m = 0; m < NM; m++) begin
+        if ($urandom_range(0, 99) < 2) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
+      end
+      roll = $urandom_range(0, 99);
+      if (roll < 4) begin
+        fence_set_we = 1'b1;
+      end else if (roll < 12) begin
+        fence_clr_we = 1'b1;
+      end
+      mce_clr = ($urandom_range(0, 99) < 5);
+      if ($urandom_range(0, 2999) == 0) begin
+        #($urandom_range(1, 9));
+        rst_n = 1'b0;
+        #1 check_reset_values("random reset");
+        random_resets++;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+    idle_inputs();
+  endtask
+
+  // a random start: inputs and state are random until the first reset
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    rst_n = 1'b1;
+    for (int m = 0; m < NM; m++) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
+    fence_set_we        = 1'($urandom());
+    fence_set           = NS'($urandom());
+    fence_clr_we        = 1'($urandom());
+    fence_clr           = NS'($urandom());
+    mce_clr             = 1'($urandom());
+    random_fences       = 0;
+    random_table_fences = 0;
+    random_resets       = 0;
+    clear_counts();
+    #3 rst_n = 1'b0;
+    #1 check_reset_values("first reset");
+
+    directed();
+    $display("tb_fault: directed cases done, %0d errors", errors);
+
+    apply_reset();
+    random_traffic();
+    $display("tb_fault: %0d random cycles, %0d block fences, %0d of them by tables, %0d resets",
+             RANDOM_CYCLES, random_fences, random_table_fences, random_resets);
+    if (random_fences < 100) begin
+      $error("too few block fences in the random phase");
+      errors++;
+    end
+    if (NM > NH && random_table_fences < 10) begin
+      $error("too few table fences in the random phase");
+      errors++;
+    end
+
+    if (errors == 0) $display("tb_fault: PASS");
+    else $display("tb_fault: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $error("watchdog");
+    $finish;
+  end
+
+endmodule
