@@ -150,10 +150,9 @@ Job scheduler, ECC and error outputs
    ``ecc_ce_i``        in  24    one-cycle correctable ECC event per macro
    ``ecc_ue_i``        in  24    one-cycle uncorrectable ECC event per macro
    ``mem_ready_o``     out 1     engine accesses are served
-   ``mce_o``           out 1     machine-check-class error (not yet built, low)
-   ``stream_fence_o``  out 8     stream fenced (not yet built, zero)
-   ``job_retry_o``     out 8     one-cycle retry of the stream's job (not yet
-                                 built, zero)
+   ``mce_o``           out 1     machine-check-class error, sticky
+   ``stream_fence_o``  out 8     stream fenced, equal to ``FENCE``
+   ``job_retry_o``     out 8     one-cycle retry of the stream's job
    ``irq_o``           out 1     OR of the enabled event bits
    =================== === ===== ===================================================
 
@@ -329,6 +328,9 @@ what was written. ``W1`` bits act when written with one and read zero.
    4    CMD_REJECT   a command or write was refused (see below)
    5    PROTO_ERR    an engine access was dropped
    6    FUSE_ERR     a fuse word or one of its fields was dropped
+   7    TT_FAIL      a transparent check failed
+   8    TT_PASS      a transparent pass ended
+   11   FENCE        the block fenced a stream
    ==== ============ ===========================================================
 
 ``irq_o`` is high while ``EVENT & IRQ_EN`` is non-zero.
@@ -669,9 +671,11 @@ has been bound to other macros since.
 Repair flow, slicing and fault response
 ---------------------------------------
 
-Not yet built. This section fixes the rules that the repair manager, the
-scheduler's run-time part and the fault response follow, so that the tests
-can be written against them.
+The repair flow, slicing and ECC-triggered tests are not yet built. This
+section fixes the rules that they follow, so that the tests can be written
+against them. The fault response is built. In this release its only source
+of an unrepairable macro is an unrepairable verdict of the analyzer, because
+a repairable verdict is not yet acted upon.
 
 Repair
 ~~~~~~
@@ -709,9 +713,18 @@ Fault response
 
 An unrepairable history macro fences its stream. An unrepairable hash-head
 or Huffman macro fences all eight streams. A fenced collar drops engine
-accesses, reads zero and flags them. A fence raises ``mce_o``, which stays
-high until software clears it, and pulses ``job_retry_o`` for each newly
-fenced stream, so that the job scheduler retries the in-flight job. With
+accesses, reads zero and flags them. March runs still test it, and the
+transparent tester passes over it. A fence raises ``mce_o``, which stays
+high until software clears it, sets ``EVENT.FENCE`` and pulses
+``job_retry_o`` for each newly fenced stream, so that the job scheduler
+retries the in-flight job. A new unrepairable verdict on a stream that is
+already fenced raises ``mce_o`` and the event again without a pulse. The
+fence follows the write of the ``ANA`` word by a few cycles. A history macro
+under transparent test is fenced only when the tester has left it at the end
+of its word. An unrepairable table macro also fences every hash-head and
+Huffman collar, and ``FENCE`` then reads 8'hFF. A ``FENCE_CLR`` write that
+clears any stream lifts the table fence. Fences and ``mce_o`` are lost with
+``rst_ni``. With
 ``post_en_i`` low, software can restore saved fences through ``FENCE_SET``
 before it writes RELEASE.
 
@@ -739,9 +752,11 @@ before it writes RELEASE.
    ...      ...               ...    one word per macro, to 0x4DC
    ======== ================= ====== =================================================
 
-``EVENT`` bits 9 (REPAIR, a remap applied), 10 (ECC, a threshold reached), 11
-(FENCE, a fence set by the block) and 12 (QSC_TIMEOUT) are reserved for these
-units and read zero in this release.
+``EVENT`` bits 9 (REPAIR, a remap applied), 10 (ECC, a threshold reached) and
+12 (QSC_TIMEOUT) are reserved for the units not yet built and read zero.
+``IRQ_EN`` has a read/write enable for every implemented ``EVENT`` bit.
+``FENCE``, ``FENCE_SET``, ``FENCE_CLR`` and ``MCE`` are built. The other
+registers of the table are not yet mapped.
 
 Fuse load
 ---------

@@ -54,6 +54,12 @@ POST of all 24 macros takes about 0.3 s.
                           and one pass over a macro word by word (R1, W1 with
                           ``~D``, R2 checked on every logical bit, W2 with
                           ``D``) through the remap and the column shift
+   fault response         fences from unrepairable verdicts (the stream of a
+                          history macro, or every stream and the tables),
+                          ``FENCE``, ``FENCE_SET``, ``FENCE_CLR``, ``MCE``,
+                          the ``FENCE`` event, the ``job_retry_o`` pulses of
+                          each stream, dropped engine accesses on fenced
+                          collars and fenced macros passed over by the sweep
    ====================== =====================================================
 
 The model cannot tell how far a sweep gets in a given time. The pass and
@@ -64,6 +70,15 @@ contents of a faulty macro swept an unknown number of times are marked
 unknown. The reference analyzer lacks one rule of the specification, which
 the model adds: more than two must-repair rows or more than one must-repair
 column set the overflow flag.
+
+A fence follows its verdict within the analyzer's 64 cycles, and a history
+macro under transparent test is fenced only at the end of its word. Until the
+test has polled ``FENCE`` and ``MCE`` and waited 32 more cycles, the model
+leaves the new fence bits, ``MCE`` and the ``FENCE`` event out of the compare
+and refuses engine accesses to the macros concerned. A fence that changes
+under engine traffic, or on a macro whose sweep counts are tracked, is
+refused in the same way. The ``job_retry_o`` pulses are counted per stream
+from the start of the simulation and are not cleared by ``rst_ni``.
 
 Contents the model cannot know (after a stop, an abort, a reset in mid-run or
 under engine traffic) are marked unknown, and a case that would read them is
@@ -111,7 +126,8 @@ the APB and fuse ports every cycle.
 
 Each engine port carries either the traffic generator of its macro or a
 directed access from the stimulus. The traffic generators keep a shadow
-memory and check every read. Idle slots are random at the set percentages or
+memory and check every read. On a fenced macro a generator expects every read
+to return zero and leaves its shadow unchanged. Idle slots are random at the set percentages or
 alternate with busy cycles. A history generator can also write every row of
 a range in turn and read the range back against its shadow.
 
@@ -119,9 +135,17 @@ For the transparent tests the testbench checks, on history macros without a
 remap or column entry, that every engine access appears on the macro port in
 its own cycle with the same row and data. Around a March start it can watch
 one macro and fail on any write of a word other than all zeros or all ones
-after the first such write, which is a tester write after the March began. They are stopped at every ``rst_ni`` assertion
-and may be restarted afterwards against the same shadow, which checks that
-the data survives the reset.
+after the first such write, which is a tester write after the March began.
+The traffic generators are stopped at every ``rst_ni`` assertion and may be
+restarted afterwards against the same shadow, which checks that the data
+survives the reset.
+
+The testbench counts the ``job_retry_o`` pulses of each stream and fails on a
+pulse longer than one cycle, on an unknown value of ``mce_o``,
+``stream_fence_o`` or ``job_retry_o`` out of reset, and on any of them high
+while ``rst_ni`` is low. A fence check compares ``stream_fence_o``, ``mce_o``
+and the pulse counts with the model and ``stream_fence_o`` with a read of
+``FENCE``.
 
 Tests
 -----
@@ -219,6 +243,24 @@ Tests
                              of RUN_DONE, stop-on-fail, physical and aborted
                              runs, compare mask, START right after RUN_DONE,
                              spare defect record kept until ``rst_ni``
+   ``fence_hist``            a history macro unrepairable in POST: its stream
+                             fenced, ``mce_o``, one ``job_retry_o`` pulse, the
+                             ``FENCE`` event and ``irq_o``, dropped engine
+                             reads and writes with ``PROTO_ERR``, traffic on
+                             the other streams, the sweep passing over the
+                             stream, ``MCE``, ``FENCE_CLR`` and ``FENCE_SET``
+   ``fence_table``           unrepairable hash-head and Huffman macros from
+                             software runs: every stream and table collar
+                             fenced, no retry for a stream fenced already, March
+                             runs on fenced macros, the table fence lifted by
+                             ``FENCE_CLR`` of one stream, traffic afterwards
+   ``fence_runtime``         a software run fences stream 3 while the tester
+                             passes over macro 7 and traffic runs on other
+                             streams: the tester leaves the stream and passes
+                             over it, and macro 7 holds its data
+   ``fence_reset``           fences and ``mce_o`` cleared by ``rst_ni``, a
+                             fence restored by ``FENCE_SET`` before RELEASE
+                             with POST disabled, found again by the next POST
    ========================= ===================================================
 
 The fault maps of ``bira_post`` are:
@@ -246,9 +288,15 @@ The fault maps of ``bira_post`` are:
              2 and 36
    ========= ===================================================== ===============
 
+The unrepairable macros 4, 5 and 9 fence streams 2 and 4, and the test checks
+the fences and dropped reads after POST.
+
 ``bira_post3`` puts three scattered cells on macro 15, a must-repair column
 and one more cell on hash macro 16 and a multi-bit word on macro 17 (one
 wave), nine distinct cells on Huffman macro 20 and one cell on macro 23.
+The overflow of macro 20 fences every stream and the tables. The unrepairable
+verdicts of ``fault_addr`` and ``fault_coupling`` are checked as fences at the
+end of those tests.
 
 Each test prints the verdict of the reference and the cost and state found
 by the exhaustive solver for every analyzed macro.
@@ -284,7 +332,14 @@ The following must be seen in a passing suite:
   and no fail from a defect in the column that carries no data;
 * every verdict with and without overflow, a moved spare row entry, a new
   column entry, a result kept by stop-on-fail and physical runs and cleared
-  by an abort.
+  by an abort;
+* a fence from POST and from a software run, for a history, a hash-head and
+  a Huffman macro, a verdict on a stream fenced already, ``FENCE_SET`` with
+  and without a fence in place, ``FENCE_CLR`` of one stream lifting the
+  table fence, ``MCE`` cleared with the fence kept;
+* a fence arriving while the transparent tester is on a macro of the stream,
+  fenced macros passed over by the sweep, engine traffic on fenced and
+  unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE.
 
 Running
 -------

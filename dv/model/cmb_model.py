@@ -36,6 +36,9 @@ class Cfg:
     def width(self, index):
         return getattr(self, self.kind(index) + "_width")
 
+    def stream(self, index):
+        return index // 2 if index < self.num_hist else None
+
     def first(self, kind):
         return {"hist": 0, "hash": self.num_hist,
                 "huff": self.num_hist + self.num_hash}[kind]
@@ -80,6 +83,10 @@ TT_LO = 0x304
 TT_HI = 0x308
 TT_STATUS = 0x30C
 TT_COUNT0 = 0x340
+FENCE = 0x380
+FENCE_SET = 0x384
+FENCE_CLR = 0x388
+MCE = 0x38C
 
 REG_ID_VALUE = 0x434D4201
 
@@ -116,7 +123,11 @@ EV_PROTO_ERR = 1 << 5
 EV_FUSE_ERR = 1 << 6
 EV_TT_FAIL = 1 << 7
 EV_TT_PASS = 1 << 8
-EVENT_BITS = 0x1FF
+EV_FENCE = 1 << 11
+EVENT_BITS = 0x9FF
+
+NUM_STREAMS = 8
+ALL_STREAMS = (1 << NUM_STREAMS) - 1
 
 # TT_CTRL bits
 TT_SWEEP = 1 << 0
@@ -568,6 +579,8 @@ class Model:
         self.fuse_words = [(0, 0)] * cfg.num_macros
         self.post_en = 1
         self.post_budget = 0
+        self.retry_pulses = [0] * NUM_STREAMS
+        self.engine_busy = set()
         self.reset_state()
 
     # state at rst_ni
@@ -601,6 +614,13 @@ class Model:
             macro.repair = Repair()
         self.reset_analysis()
         self.reset_transparent()
+        self.reset_fences()
+
+    def reset_fences(self):
+        self.fence = 0
+        self.table_fence = False
+        self.mce = False
+        self.settle = None
 
     def reset_analysis(self):
         n = self.cfg.num_macros
@@ -731,6 +751,8 @@ class Model:
             if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
                 ref.verdict, ref.overflow, ref.new_spares = bm.VERDICT_UNREPAIRABLE, True, 0
             self.ana[m] = ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3
+            if ref.verdict == VERDICT_UNREPAIRABLE:
+                self.unrepairable(m)
             state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
             self.proposal[m] = bm.canonical(state)
             self.defects[m] = ref.defects
@@ -840,7 +862,9 @@ class Model:
     def engine_served(self, m):
         if self.pending is not None and m in self.pending["macros"]:
             return False
-        return self.mem_ready
+        if self.settle is not None and m in self.settle["macros"]:
+            raise ModelError(f"engine access to macro {m} while its fence is arriving")
+        return self.mem_ready and not self.fenced(m)
 
     def engine_write(self, m, row, data):
         if not self.engine_served(m):
@@ -882,12 +906,13 @@ class Model:
                 or ANA0 <= addr < ANA0 + 4 * n
                 or PROPOSAL0 <= addr < PROPOSAL0 + 4 * n
                 or TT_CTRL <= addr <= TT_STATUS
+                or FENCE <= addr <= MCE
                 or TT_COUNT0 <= addr < TT_COUNT0 + 4 * self.cfg.num_hist)
 
     def writable(self, addr):
         return addr in (CTRL, RUN_CFG, EVENT, IRQ_EN, BUDGET, MASK, SKIP, ADDR_LO, ADDR_HI,
                         CMP_MASK0, CMP_MASK1, CMP_MASK2, PROTO_ERR, TT_CTRL, TT_LO,
-                        TT_HI) or PROG0 <= addr < PROG0 + 64
+                        TT_HI, FENCE_SET, FENCE_CLR, MCE) or PROG0 <= addr < PROG0 + 64
 
     def read(self, addr):
         """Expected result of a register read."""
@@ -910,6 +935,8 @@ class Model:
         elif addr == EVENT:
             value = self.event
             care &= ~(self.event_maybe & ~self.event)
+            if self.settle is not None and self.settle["event"] != self.event & EV_FENCE:
+                care &= ~EV_FENCE
             if running:
                 care &= ~(EV_RUN_DONE | EV_RUN_FAIL)
         elif addr == RUN_FAILS:
@@ -937,6 +964,16 @@ class Model:
         elif addr == TT_STATUS:
             value = 0
             care = 0 if self.tt_running else 1
+        elif addr == FENCE:
+            value = self.fence
+            if self.settle is not None:
+                care &= ~(self.settle["fence"] ^ self.fence)
+        elif addr in (FENCE_SET, FENCE_CLR):
+            value = 0
+        elif addr == MCE:
+            value = int(self.mce)
+            if self.settle is not None and self.settle["mce"] != self.mce:
+                care = 0
         elif addr >= TT_COUNT0:
             m = (addr - TT_COUNT0) >> 2
             value = (min(self.tt_passes[m], 0xFFFF) | min(self.tt_skips[m], 0xFF) << 16
@@ -1007,6 +1044,22 @@ class Model:
         if addr == PROTO_ERR:
             self.proto_err &= ~data
             return 0
+        if addr in (FENCE_SET, FENCE_CLR):
+            self._no_settle("a fence register write")
+            streams = data & ALL_STREAMS
+            before = self.fenced_macros()
+            if addr == FENCE_SET:
+                self.fence |= streams
+            elif streams:
+                self.fence &= ~streams
+                self.table_fence = False
+            self._fences_changed(before ^ self.fenced_macros())
+            return 0
+        if addr == MCE:
+            if data & 1:
+                self._no_settle("an MCE write")
+                self.mce = False
+            return 0
         if addr == IRQ_EN:
             self.regs[IRQ_EN] = data & EVENT_BITS
             return 0
@@ -1056,6 +1109,8 @@ class Model:
     def irq(self):
         if self.event_maybe & self.regs[IRQ_EN] & ~self.event:
             raise ModelError("irq_o depends on transparent events the model cannot predict")
+        if self.settle is not None and self.regs[IRQ_EN] & EV_FENCE:
+            raise ModelError("irq_o depends on a fence that is still arriving")
         return bool(self.event & self.regs[IRQ_EN])
 
     def proposal_word(self, m):
@@ -1073,22 +1128,32 @@ class Model:
         self.tt_tracked = set(tracked)
         self.event_maybe |= EV_TT_PASS
         for m in range(self.cfg.num_hist):
-            macro = self.macros[m]
-            rows = range(self.tt_lo, self.tt_hi + 1)
-            faulty = any(macro.row_faulty(r) for r in rows)
-            if faulty:
-                self.event_maybe |= EV_TT_FAIL
-            if m in traffic:
-                self.tt_unknown[m] |= 0xFF << 16
-            if m in self.tt_tracked:
+            if self.fenced(m):
+                if m in self.tt_tracked:
+                    raise ModelError(f"macro {m} is fenced and cannot be tracked by the sweep")
                 continue
-            self.tt_unknown[m] |= 0xFFFF
-            if faulty:
-                self.tt_unknown[m] |= 0xFF << 24
-                macro.forget(r for r in rows if macro.row_faulty(r))
+            self._tt_untrack(m, traffic)
+
+    def _tt_untrack(self, m, traffic=()):
+        """Counts and faulty rows of a swept macro that the model does not follow."""
+        macro = self.macros[m]
+        rows = range(self.tt_lo, self.tt_hi + 1)
+        faulty = any(macro.row_faulty(r) for r in rows)
+        if faulty:
+            self.event_maybe |= EV_TT_FAIL
+        if m in traffic:
+            self.tt_unknown[m] |= 0xFF << 16
+        if m in self.tt_tracked:
+            return
+        self.tt_unknown[m] |= 0xFFFF
+        if faulty:
+            self.tt_unknown[m] |= 0xFF << 24
+            macro.forget(r for r in rows if macro.row_faulty(r))
 
     def tt_pass(self, m, traffic_rows=()):
         """One pass over TT_LO to TT_HI of a history macro; returns the fail records."""
+        if self.fenced(m):
+            raise ModelError(f"macro {m} is fenced and gets no transparent pass")
         macro = self.macros[m]
         fails = []
         for row in range(self.tt_lo, self.tt_hi + 1):
@@ -1109,3 +1174,51 @@ class Model:
     def tt_sweep_stop(self):
         self.tt_running = False
         self.tt_tracked = set()
+
+    # fault response
+
+    def fenced(self, m):
+        stream = self.cfg.stream(m)
+        if stream is None:
+            return self.table_fence
+        return bool(self.fence >> stream & 1)
+
+    def fenced_macros(self):
+        return {m for m in range(self.cfg.num_macros) if self.fenced(m)}
+
+    def unrepairable(self, m):
+        """A new unrepairable verdict fences the macro's stream, or every stream and
+        the tables; the outputs follow within the analyzer's latency."""
+        if self.settle is None:
+            self.settle = {"fence": self.fence, "mce": self.mce,
+                           "event": self.event & EV_FENCE, "macros": set()}
+        before = self.fenced_macros()
+        stream = self.cfg.stream(m)
+        streams = ALL_STREAMS if stream is None else 1 << stream
+        for s in range(NUM_STREAMS):
+            if streams >> s & 1 and not self.fence >> s & 1:
+                self.retry_pulses[s] += 1
+        self.fence |= streams
+        if stream is None:
+            self.table_fence = True
+        self.mce = True
+        self.event |= EV_FENCE
+        changed = before ^ self.fenced_macros()
+        self.settle["macros"] |= changed
+        self._fences_changed(changed)
+
+    def settled(self):
+        self.settle = None
+
+    def _no_settle(self, what):
+        if self.settle is not None:
+            raise ModelError(f"{what} while a fence is arriving")
+
+    def _fences_changed(self, macros):
+        for m in sorted(macros):
+            if m in self.engine_busy:
+                raise ModelError(f"the fence of macro {m} changes under engine traffic")
+            if self.tt_running and m < self.cfg.num_hist:
+                if m in self.tt_tracked:
+                    raise ModelError(f"the fence of tracked macro {m} changes in a sweep")
+                self._tt_untrack(m)

@@ -25,6 +25,11 @@ TS_BUSY, TS_TARGET_READY, TS_ACC_ERR, TS_RUN_BUSY, TS_RUN_DONE, TS_RUN_FAIL, \
 # run margins in cycles
 RUN_LATENCY = 32
 IRQ_SLACK = 3
+ANALYSIS_LATENCY = 64
+FENCE_LATENCY = ANALYSIS_LATENCY + 2
+
+# a history macro under transparent test is fenced at the end of its word
+TT_WORD_END = 32
 
 
 class Tap:
@@ -64,6 +69,7 @@ class Test:
         self.lines = []
         self.tap = Tap()
         self.traffic_on = set()
+        self.model.engine_busy = self.traffic_on
         self.options = {"random_init": False, "small": cfg is cm.CFG_SMALL,
                         "seed": 1}
         self.booted = False
@@ -168,6 +174,8 @@ class Test:
 
     def idle(self, cycles):
         self.emit("idle", cycles)
+        if cycles >= FENCE_LATENCY:
+            self.model.settled()
 
     # register access over APB
 
@@ -299,8 +307,16 @@ class Test:
         if on:
             if self.model.pending is not None and m in self.model.pending["macros"]:
                 raise ModelError(f"traffic on macro {m} of the active run")
+            dropped = self.model.mem_ready and not self.model.engine_served(m)
+            if dropped and (read_pct == 0 or write_pct == 0):
+                raise ModelError(f"dropped traffic on macro {m} needs reads and writes")
             self.traffic_on.add(m)
-            macro.forget(range(lo, hi + 1))
+            if dropped:
+                self.model.proto_err |= 1 << m
+                self.model.event |= cm.EV_PROTO_ERR
+            else:
+                macro.forget(range(lo, hi + 1))
+            self.emit("trdrop", m, int(dropped))
             self.emit("traffic", m, 1, seed, read_pct, write_pct, lo, hi)
         else:
             self.traffic_on.discard(m)
@@ -422,9 +438,51 @@ class Test:
         """Poll each (addr, care, value) in turn, all within deadline cycles."""
         self.emit("pollall", deadline, len(checks), *[v for c in checks for v in c])
 
-    def wait_analysis(self, macros, deadline=64):
+    def wait_analysis(self, macros, deadline=ANALYSIS_LATENCY):
         model = self.model
-        self.poll_all(deadline, [(cm.ANA0 + 4 * m, 0x1F, model.ana[m]) for m in macros])
+        checks = [(cm.ANA0 + 4 * m, 0x1F, model.ana[m]) for m in macros]
+        if model.settle is not None:
+            checks += [(cm.FENCE, 0xFF, model.fence), (cm.MCE, 1, int(model.mce))]
+        self.poll_all(deadline, checks)
+        if model.settle is not None:
+            self.idle(TT_WORD_END)
+            model.settled()
+
+    # fault response
+
+    def fence_wait(self, deadline=FENCE_LATENCY + TT_WORD_END):
+        """Wait for the fences the model has raised, then let the collars follow."""
+        model = self.model
+        if model.settle is None:
+            return
+        self.poll_all(deadline, [(cm.FENCE, 0xFF, model.fence), (cm.MCE, 1, int(model.mce))])
+        self.idle(TT_WORD_END)
+        model.settled()
+
+    def fence_check(self):
+        """FENCE and MCE, the pins and the job_retry_o pulses of each stream so far."""
+        model = self.model
+        self.fence_wait()
+        self.read(cm.FENCE)
+        self.read(cm.MCE)
+        self.emit("fence", model.fence, int(model.mce), *model.retry_pulses)
+
+    def fence_set(self, streams):
+        self.write(cm.FENCE_SET, streams, err=0)
+
+    def fence_clear(self, streams):
+        self.write(cm.FENCE_CLR, streams, err=0)
+
+    def snap(self, addr):
+        """Remember a register value for a later same()."""
+        self.emit("snap", addr)
+
+    def same(self, addr):
+        self.emit("same", addr)
+
+    def read_never(self, addr, mask, value, count):
+        """Read a register count times; fail if the masked value ever equals value."""
+        self.emit("rdnot", addr, mask, value, count)
 
     # TAP
 

@@ -200,6 +200,63 @@ def test_full_post_speed():
     assert model.event == cm.EV_POST_DONE
 
 
+def released_model():
+    model = Model(cm.CFG_DEFAULT)
+    model.post_en = 0
+    model.reset()
+    model.boot()
+    model.write(cm.CTRL, cm.RELEASE)
+    return model
+
+
+def three_must_rows(macro):
+    for row in (1, 2, 3):
+        macro.add_stuck(row, 0, 1)
+        macro.add_stuck(row, 1, 1)
+
+
+def software_run(model, mask):
+    for addr, value in ((cm.RUN_CFG, cm.BUILTIN), (cm.MASK, mask), (cm.ADDR_HI, 7)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    model.finish_run()
+    model.settled()
+
+
+def test_history_fence():
+    model = released_model()
+    three_must_rows(model.macros[5])
+    software_run(model, 1 << 5)
+    assert model.ana[5] & 3 == cm.VERDICT_UNREPAIRABLE
+    assert model.fence == 1 << 2 and model.mce and model.event & cm.EV_FENCE
+    assert model.retry_pulses == [0, 0, 1, 0, 0, 0, 0, 0]
+    assert model.engine_read(4, 0) == 0 and model.proto_err == 1 << 4
+    assert model.engine_read(6, 0) == 0 and model.proto_err == 1 << 4
+    software_run(model, 1 << 5)
+    assert model.retry_pulses[2] == 1
+    assert model.write(cm.MCE, 1) == 0 and not model.mce and model.fence == 1 << 2
+    assert model.write(cm.FENCE, 0) == 1
+    assert model.write(cm.FENCE_CLR, 1 << 2) == 0 and model.fence == 0
+    model.event = 0
+    assert model.write(cm.FENCE_SET, 0x81) == 0 and model.fence == 0x81
+    assert model.retry_pulses == [0, 0, 1, 0, 0, 0, 0, 0] and not model.event
+
+
+def test_table_fence():
+    model = released_model()
+    three_must_rows(model.macros[17])
+    model.write(cm.FENCE_SET, 1 << 3)
+    software_run(model, 1 << 17)
+    assert model.fence == 0xFF and model.table_fence
+    assert model.retry_pulses == [1, 1, 1, 0, 1, 1, 1, 1]
+    assert model.fenced_macros() == set(range(24))
+    model.write(cm.FENCE_CLR, 1 << 6)
+    assert model.fence == 0xBF and not model.table_fence
+    assert model.fenced_macros() == set(range(24)) - {12, 13} - set(range(16, 24))
+    model.reset()
+    assert model.fence == 0 and not model.mce and not model.table_fence
+
+
 def main():
     tests = [(name, fn) for name, fn in sorted(globals().items()) if name.startswith("test_")]
     failed = 0

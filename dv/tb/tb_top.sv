@@ -27,6 +27,7 @@ module tb_top;
   localparam int unsigned TT_PASS_REQUIREMENT = 32768;
   localparam logic [11:0] TT_CTRL = 12'h300;
   localparam logic [11:0] TT_COUNT0 = 12'h340;
+  localparam logic [11:0] FENCE = 12'h380;
   localparam int unsigned MAX_PORT_REPORTS = 10;
   localparam int unsigned NARGS = 12;
   localparam int unsigned MAX_SCAN = 1024;
@@ -249,7 +250,8 @@ module tb_top;
     OP_RELEASE,
     OP_PATTERN,
     OP_FILL,
-    OP_SCAN
+    OP_SCAN,
+    OP_DROPPED
   } macro_op_e;
 
   event macro_event;
@@ -273,6 +275,14 @@ module tb_top;
   logic [NM-1:0] dir_we;
   logic [NM-1:0][11:0] dir_addr;
   logic [NM-1:0][127:0] dir_wdata;
+
+  // job_retry_o pulses of each stream since time zero
+  int unsigned retry_count[NSTREAM];
+  logic [NSTREAM-1:0] retry_last;
+  bit fault_x_seen;
+
+  // register values kept by snap for a later same
+  logic [31:0] snapshot[int];
 
   // first and last macro access of each macro before mem_ready_o
   longint first_access[NM];
@@ -299,6 +309,7 @@ module tb_top;
           u_eng.stop(); \
           traffic_on[INDEX] = 1'b0; \
         end \
+        OP_DROPPED: u_eng.set_expect_dropped(arg[1][0]); \
         default: ; \
       endcase \
     end \
@@ -532,10 +543,40 @@ module tb_top;
     end
   end
 
+  // A retry is a single-cycle pulse, so a level held for two cycles is an error
+  // rather than two retries.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int s = 0; s < NSTREAM; s++) begin
+        if (job_retry[s] === 1'b1) begin
+          retry_count[s]++;
+          if (retry_last[s]) fail($sformatf("job_retry_o[%0d] high for two cycles", s));
+        end
+      end
+      retry_last <= job_retry;
+      if (!fault_x_seen && $isunknown({mce, stream_fence, job_retry})) begin
+        fault_x_seen = 1'b1;
+        fail($sformatf(
+             "mce_o %b, stream_fence_o %b or job_retry_o %b unknown", mce, stream_fence, job_retry
+             ));
+      end
+    end else begin
+      retry_last <= '0;
+    end
+  end
+
   // ports held quiet while rst_ni is low
   always @(posedge clk) begin
     if (rst_n === 1'b0 && cycle > 2) begin
       if (pready !== 1'b0) fail("pready_o is not low while rst_ni is low");
+      if (mce !== 1'b0 || stream_fence !== '0 || job_retry !== '0) begin
+        fail($sformatf(
+             "mce_o %b, stream_fence_o %h, job_retry_o %h while rst_ni is low",
+             mce,
+             stream_fence,
+             job_retry
+             ));
+      end
       if (mem_active !== '0)
         fail($sformatf("macro ports %h active while rst_ni is low", mem_active));
       if (eng_hist_rdata !== '0 || eng_hash_rdata !== '0 || eng_huff_rdata !== '0) begin
@@ -692,6 +733,48 @@ module tb_top;
     else seen = 128'(eng_huff_rdata[m-NH-NS]);
     check_value(256'(seen), 256'(expected), '1, $sformatf("engine read of macro %0d row %0d", m, row
                 ));
+  endtask
+
+  // fence pins and retry counts, and stream_fence_o against a read of FENCE
+  task automatic check_fence();
+    logic [31:0] data;
+    bit err;
+    if (!read_args(NSTREAM + 2)) return;
+    if (stream_fence !== arg[0][NSTREAM-1:0]) begin
+      fail($sformatf("stream_fence_o is %b, expected %b", stream_fence, arg[0][NSTREAM-1:0]));
+    end
+    if (mce !== arg[1][0]) fail($sformatf("mce_o is %b, expected %b", mce, arg[1][0]));
+    for (int s = 0; s < NSTREAM; s++) begin
+      if (retry_count[s] != int'(arg[s+2])) begin
+        fail($sformatf(
+             "stream %0d: %0d job_retry_o pulses, expected %0d", s, retry_count[s], arg[s+2]));
+      end
+    end
+    apb_read(FENCE, data, err);
+    if (err || data[NSTREAM-1:0] !== stream_fence) begin
+      fail($sformatf("FENCE reads %h, stream_fence_o is %b", data, stream_fence));
+    end
+  endtask
+
+  task automatic read_never(logic [11:0] addr, logic [31:0] mask, logic [31:0] value,
+                            int unsigned count);
+    logic [31:0] data;
+    bit err;
+    for (int unsigned i = 0; i < count; i++) begin
+      apb_read(addr, data, err);
+      if (err || (data & mask) == value) begin
+        fail($sformatf(
+             "read %0d of %h gave %h (error %0d), never expected %h under %h",
+             i,
+             addr,
+             data,
+             err,
+             value,
+             mask
+             ));
+        return;
+      end
+    end
   endtask
 
   // polls that must all match within one deadline
@@ -1063,6 +1146,26 @@ module tb_top;
           read_field(arg[0][11:0], int'(arg[1]), int'(arg[2]), arg[3][31:0], arg[4][31:0]);
         end
         "pollall": if (read_args(2)) poll_all(longint'(arg[0]), int'(arg[1]));
+        "trdrop": if (read_args(2)) dispatch(OP_DROPPED, int'(arg[0]));
+        "fence": check_fence();
+        "snap":
+        if (read_args(1)) begin
+          apb_read(arg[0][11:0], data, err);
+          if (err) fail($sformatf("read of %h for a snapshot answered with pslverr", arg[0][11:0]));
+          snapshot[int'(arg[0][11:0])] = data;
+        end
+        "same":
+        if (read_args(1)) begin
+          apb_read(arg[0][11:0], data, err);
+          if (!snapshot.exists(int'(arg[0][11:0]))) fail($sformatf("no snapshot of %h", arg[0]));
+          else if (err || data !== snapshot[int'(arg[0][11:0])]) begin
+            fail($sformatf(
+                 "read of %h: %h changed from %h", arg[0][11:0], data, snapshot[int'(arg[0][11:0])]
+                 ));
+          end
+        end
+        "rdnot":
+        if (read_args(4)) read_never(arg[0][11:0], arg[1][31:0], arg[2][31:0], int'(arg[3]));
         "irq":
         if (read_args(1)) begin
           if (irq !== arg[0][0]) fail($sformatf("irq_o is %b, expected %b", irq, arg[0][0]));
@@ -1112,6 +1215,9 @@ module tb_top;
     port_errors = 0;
     watch_on = '0;
     watch_solid = '0;
+    retry_last = '0;
+    fault_x_seen = 1'b0;
+    for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
     errors = 0;
     first_error = "";
     for (int m = 0; m < NM; m++) begin

@@ -1,3 +1,4 @@
+import cmb_model as cm
 from cmb_model import Repair
 
 
@@ -70,3 +71,10 @@ def build(t):
     t.boot()
     t.idle(64)
     t.check_analysis()
+
+    # unrepairable macros 4, 5 and 9 fence streams 2 and 4
+    t.fence_check()
+    t.read(cm.EVENT)
+    t.eng_read(4, 100)
+    t.eng_read(8, 100)
+    t.read(cm.PROTO_ERR)

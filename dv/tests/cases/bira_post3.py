@@ -1,3 +1,6 @@
+import cmb_model as cm
+
+
 def build(t):
     hash_, huff = t.cfg.first("hash"), t.cfg.first("huff")
 
@@ -20,3 +23,10 @@ def build(t):
     t.boot()
     t.idle(64)
     t.check_analysis()
+
+    # the overflow of Huffman macro 20 fences every stream and the tables
+    t.fence_check()
+    t.read(cm.EVENT)
+    t.eng_read(hash_, 3)
+    t.eng_read(0, 3)
+    t.read(cm.PROTO_ERR)

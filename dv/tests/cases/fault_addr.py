@@ -1,3 +1,6 @@
+import cmb_model as cm
+
+
 def build(t):
     hist = 12
     hash_ = t.cfg.first("hash") + 3
@@ -11,3 +14,6 @@ def build(t):
     t.run([hist, hash_, huff], lo=0, hi=15)
     t.run([hist, hash_, huff], lo=0, hi=15, phys=True)
     t.run([hist, hash_, huff], prog="down(w1) up(r1,w0) down(r0,w1) up(r1)", lo=0, hi=15)
+
+    t.fence_check()
+    t.read(cm.EVENT)

@@ -1,3 +1,6 @@
+import cmb_model as cm
+
+
 def build(t):
     hist = 1
     hash_ = t.cfg.first("hash") + 2
@@ -20,3 +23,6 @@ def build(t):
     t.run([hist, hash_, huff], lo=0, hi=15)
     t.run([hist, hash_, huff], lo=0, hi=15, phys=True)
     t.run([hist, hash_, huff], prog="up(w0) up(r0,w1,r1) down(r1,w0,r0) up(r0)", lo=0, hi=15)
+
+    t.fence_check()
+    t.read(cm.EVENT)

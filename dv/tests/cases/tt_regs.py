@@ -39,7 +39,7 @@ def build(t):
     for addr in (cm.TT_STATUS, cm.TT_COUNT0, cm.TT_COUNT0 + 60, cm.ANA0, cm.ANA0 + 92,
                  cm.PROPOSAL0, cm.PROPOSAL0 + 92):
         t.write(addr, 0xFFFFFFFF)
-    for addr in (0x260, 0x27C, 0x2E0, 0x2FC, 0x310, 0x33C, 0x380, 0x3FC):
+    for addr in (0x260, 0x27C, 0x2E0, 0x2FC, 0x310, 0x33C, 0x390, 0x3FC):
         t.read(addr)
         t.write(addr, 0)
     t.check_regs([cm.EVENT, cm.TT_STATUS, cm.TT_COUNT0])
