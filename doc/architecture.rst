@@ -49,12 +49,14 @@ synchronous to the engine clock.
                           ``cmb_transparent``                            restore on idle slots, sweep control
    redundancy analyzer    ``cmb_bira``, ``cmb_bira_lane``,               bounded fail stores with online
                           ``cmb_bira_alloc``                             must-repair, final allocation
+   fault response         ``cmb_fault``                                  stream fences, machine-check error,
+                                                                         job retry
    common                 ``cmb_pkg``, ``cmb_top``                       configuration, types, top level
    ====================== ============================================== ==========================================
 
-The repair merge, spare tests and retest, the quiesce handshake, slicing,
-ECC-triggered tests and the fault response are not yet built. Their ports
-exist on ``cmb_top`` and are driven inactive.
+The repair merge, spare tests and retest, the quiesce handshake, slicing and
+ECC-triggered tests are not yet built. Their ports exist on ``cmb_top``, and
+the quiesce request is driven inactive.
 
 Configuration
 -------------
@@ -157,6 +159,16 @@ register file that drives the collars' remap. The scheduler then runs POST
 in waves of ``BUDGET`` macros, deepest class first, or waits for the release
 bit when POST is disabled. The wave order is a constant table built from the
 configuration, walked by a registered pointer.
+
+Fault response
+--------------
+
+``cmb_fault`` registers an edge of each macro's verdict to unrepairable and
+updates the fences in the next cycle, so a fence follows the analyzer's
+result by two cycles. The fenced history macros are added to the macros
+that the transparent tester passes over, and a collar under transparent
+test keeps its mode until the tester has left it at a word boundary, so the
+fence never cuts a word between its complement and its restore.
 
 Access and registers
 --------------------

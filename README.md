@@ -45,6 +45,10 @@ APB and from the chip's test-access network over an IEEE 1149.1 TAP.
   must-repair and an eight-entry fail store, then allocation of the two spare
   rows and the spare column with per-cell spare defects. Verdicts and
   proposed repairs are readable per macro.
+- Fault response: an unrepairable macro fences its stream (a table macro
+  fences all streams), raises the sticky machine-check error and pulses the
+  job retry of each newly fenced stream. Software can read, set and clear the
+  fences.
 - Fuse load at reset into the repair registers, with checks of every entry.
 - POST in waves under a budget of concurrently active macros, with the
   budget taken from a strap at reset release and every wave analyzed.
@@ -93,7 +97,7 @@ procedure of the specification tries only columns with a residual fail.
 
 ## Known issues
 
-Not yet built (ports present and driven inactive):
+Not yet built (ports present, outputs driven inactive):
 
 - Repair manager beyond the fuse load: merge of in-field repairs, spare tests,
   applying a proposal at a job boundary, retest. `REPAIR` registers show fuse
@@ -102,7 +106,8 @@ Not yet built (ports present and driven inactive):
   `mem_ready_o` do not check for live streams.
 - Slicing, ECC-triggered tests (`ecc_ce_i`, `ecc_ue_i` unused) and the
   software lock.
-- Fault response: `mce_o`, `stream_fence_o` and `job_retry_o` are held low.
+- The fault response acts on unrepairable verdicts only, because repairable
+  verdicts are not yet applied.
 - The analyzer's transparent lane: transparent fails are counted and raise
   `TT_FAIL` but are not analyzed.
 - Line and branch coverage, layout (`make pnr`), equivalence of the routed
