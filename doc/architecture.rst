@@ -192,21 +192,21 @@ Timing
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
 at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
 engine clock and leave the collar 30% of the cycle for its functional path.
-Before layout the design holds 129,379 cells and 33,874 registers, and the
-worst setup slack is +28.6 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
+Before layout the design holds 129,598 cells and 33,954 registers, and the
+worst setup slack is +28.2 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
 
 .. table::
 
    ========================= ====================================================== ==========
    unit                      worst path                                             slack (ps)
    ========================= ====================================================== ==========
-   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   28.6
-                             mux of the register file)
-   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      53.4
+   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      28.2
                              compare and the write enable fan-out)
-   scheduler                 ``u_sched.mem_ready_q`` to the spare-row flops         169.9
-   March engine              ``u_march.march_mode_q`` to the spare-row flops        320.1
-   repair manager            ``u_repair.remap_q`` to ``mem_hash_wdata_o`` (column   362.1
+   scheduler                 ``u_sched.mem_ready_q`` to the spare-row flops         92.4
+   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   103.0
+                             mux of the register file)
+   March engine              ``u_march.march_mode_q`` to the spare-row flops        202.1
+   repair manager            ``u_repair.remap_q`` to ``mem_hist_wdata_o`` (column   355.6
                              shift)
    ========================= ====================================================== ==========
 
@@ -216,10 +216,10 @@ worst setup slack is +28.6 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
    functional path                collar delay slack
    ============================== ============ ========
    history read and write address 40.3 ps      584.6 ps
-   history write data             193.0 ps     431.9 ps
-   history read data              172.1 ps     452.8 ps
-   hash-head read data            178.9 ps     446.0 ps
-   Huffman read data              180.6 ps     444.3 ps
+   history write data             127.3 ps     497.6 ps
+   history read data              195.3 ps     429.6 ps
+   hash-head read data            180.3 ps     444.6 ps
+   Huffman read data              162.2 ps     462.7 ps
    ============================== ============ ========
 
 The APB request is registered in the setup phase so that the decode and the

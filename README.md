@@ -87,9 +87,9 @@ testbench in the simulator of record and in Verilator.
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 99.8% (1,995 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +28.6 ps (APB read path of the register file) | `make synth` |
-| functional path through a collar, worst | 625 ps | 193 ps (history write data) | `make synth` |
-| cells, registers | not set | 129,379 cells, 33,874 registers | `make synth` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +28.2 ps (spare-row write enable of a hash-head collar) | `make synth` |
+| functional path through a collar, worst | 625 ps | 195 ps (history read data) | `make synth` |
+| cells, registers | not set | 129,598 cells, 33,954 registers | `make synth` |
 
 The five disagreements of the analyzer are maps that need a new column entry
 at a spare row's recorded bad column where no fail lies. The allocation
@@ -115,7 +115,7 @@ Not yet built (ports present, outputs driven inactive):
 
 Checks and limits:
 
-- `make synth` meets 480 MHz before layout with 28.6 ps to spare. The layout
+- `make synth` meets 480 MHz before layout with 28.2 ps to spare. The layout
   has not been run, and the design (129,000 cells) is above the size at which
   the layout is to be taken at reduced sizes or unit by unit.
 - Mutants of the access unit are not yet enabled in CI.
