@@ -478,3 +478,87 @@ script checks the following steps. Every poll ends after 64 scans.
 ``python3 dv/run_jtag.py`` builds the harness and runs the test, in Verilator
 only, because the stimulus comes from OpenOCD over a socket. ``make test``
 runs it. A run takes about 25 s with a clean build.
+
+Proofs
+------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal``, outside CI.
+Each property is written once as an immediate assertion or a one-expression
+clocked assertion for the proof, and again as concurrent SVA that the
+simulators run. An undecided or timed-out proof counts as a failure.
+
+.. table::
+
+   ======================== ============================================== ================== ======
+   proof                    property                                       engine, depth      time
+   ======================== ============================================== ================== ======
+   ``collar_remap:prove``   8-word, 4-bit collar with remap entries that   abc pdr, unbounded 21 s
+                            follow the repair rules: every logical row is
+                            served by one physical location, and a read
+                            returns the last write of its logical row
+   ``collar_remap:cover``   rows served by spare 0 and 1, unmapped row     smtbmc, 12 steps   1 s
+                            with both entries valid, column shift
+   ``tt:safety``            8-word, 4-bit collar with the word engine and  abc pdr, unbounded 83 s
+                            free engine traffic: a read returns the last
+                            engine write, no engine write is lost
+   ``tt:bound_clean``       with one idle slot in every 3 cycles on each   abc pdr, unbounded 95 s
+                            port (k = 3), each word ends within 15 cycles
+                            of the previous one when the engine does not
+                            write the word under test
+   ``tt:bound_aborts``      the same with any engine traffic, aborts       abc pdr, unbounded 157 s
+                            included: within 54 cycles
+   ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24  15 s
+   ``tt:cover_clean``                                                      steps
+   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded 37 s
+                            launch with its fields, at most once, the
+                            response taken is its own, every crossing
+                            word is stable while it is taken, and a
+                            status snapshot keeps RUN_DONE and RUN_FAIL
+                            of one cycle
+   ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded 833 s
+   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps   9 s
+   ======================== ============================================== ================== ======
+
+The bridge proofs assume that each reset lasts at least three edges of both
+clocks with eight quiet edges of both clocks before the next reset, that
+neither clock runs more than two edges while the other stands, and no
+metastability. ``bridge:live`` takes 14 minutes, over the five minutes aimed
+at for a proof.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds deliberate one-line test bugs. ``draw.py``
+drew the first 30 rows with ``shuf`` from a seeded random source across the
+units in proportion to their lines of logic, 15 in control logic and 15 in
+data logic, and picked each row's operator from a fixed list. Later draws
+only add rows (two for the fault response). ``run.py`` applies each row to a
+copy of the sources and runs the row's unit testbench. A failing test or the
+testbench's cycle watchdog kills a row. A build error or a wall-clock
+time-out is no kill and fails the run. A row whose line moved is followed to
+its new line, and a survivor must be proved equivalent by the equivalence
+checker or waived with a reason in ``waivers.tsv`` (at most two).
+``make mutants`` runs the rows of the units listed in ``enabled.txt``.
+
+.. table::
+
+   =========== ==== ====== =========== ======
+   unit        rows killed equivalent  waived
+   =========== ==== ====== =========== ======
+   collar      4    4      0           0
+   March       4    4      0           0
+   access      9    8      0           1
+   repair      1    1      0           0
+   scheduler   2    1      1           0
+   transparent 4    4      0           0
+   analyzer    6    6      0           0
+   fault       2    2      0           0
+   =========== ==== ====== =========== ======
+
+Row m19 (the bridge's response register loaded on ``||`` instead of ``&&``)
+is waived. The register file acknowledges only while the request is valid
+and the TCK half reads the response only after that acknowledge, so the
+mutant holds the same value whenever it is read. A proof of this with a
+shadow register in the bridge harness was run once and is not part of
+``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
+the pointer can reach the macro count).
