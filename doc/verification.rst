@@ -562,3 +562,43 @@ mutant holds the same value whenever it is read. A proof of this with a
 shadow register in the bridge harness was run once and is not part of
 ``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
 the pointer can reach the macro count).
+
+Planned tests
+-------------
+
+These cases cover units that are not yet built. Their rules are in the
+interface specification, and the tests are written when the units are.
+
+.. table::
+
+   ============================================= ==============================================
+   case                                          expected
+   ============================================= ==============================================
+   quiesce request timed out while the job       the request and its fields stay up until the
+   scheduler's acknowledge is three cycles on    acknowledge, the grant is released unused, the
+   its way, then a request for another stream    next request waits for the acknowledge to fall,
+                                                 and no stream is tested without its own grant
+   quiesce acknowledge against a withdrawn       never taken as a grant
+   request, a late acknowledge, a time-out
+   POST wave 1 finds a multi-bit fail in macro   the spare test finds spare row 0 bad in two
+   0, waves 2 and 3 rebind its lane              columns, the allocator runs again on macro 0's
+                                                 kept fail map and moves the row to spare row 1
+   transparent fail on a live stream, ECC        exactly one repair applied when the stream is
+   events and several sweeps before release      released, no fence, no machine-check error
+   partial program in the store while a slice    the slice runs March C- and finds the fault,
+   runs on a faulty table macro, software lock   software's capture is untouched
+   software start with a mask covering a live    that macro is not touched and is reported in
+   stream                                        ``DROPPED``, engine traffic checks clean
+   engine reset with ``post_en_i`` low, repairs  the restored repair and fence hold after
+   and fences restored before RELEASE            RELEASE
+   a fault in a spare row found by the spare     the spare's defect is recorded and the other
+   test                                          spare or the column is used
+   repair requested while a continued job holds  the repair stays pending, its lines cover new
+   live history                                  fails, ECC tests of the macro are held, it is
+                                                 applied at the first boundary with the stream
+                                                 not live
+   ECC thresholds and uncorrectable events       targeted transparent pass or March as
+                                                 specified, counters cleared
+   slicing rotation                              tables, then each stream's history macros in
+                                                 turn, live streams passed over
+   ============================================= ==============================================
