@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who took no part in it
 and had only the requirements and the plan. Each row is a failing case that
 they showed, its severity, the change made and the test or run that covers it.
-Rows R-15 to R-20 come from a second review of the plan. A row whose test is
+Rows R-15 to R-20 come from a second review of the plan, and rows R-21 to
+R-29 from a review of the specification after the transparent tester, the
+analyzer and the fault response were added. A row whose test is
 marked *planned* covers a unit that is not yet built, and its rule is already
 in the specification.
 
@@ -191,3 +193,78 @@ in the specification.
      - The budget is loaded from the ``post_budget_i`` strap at reset
        release, and the register can change it later.
      - ``post_straps`` and ``post_strap3`` tests
+   * - R-21
+     - An engine write aborts a word whose W2 is waiting, and the engine
+       reads the word in the next cycle. The text let that read hit the
+       holding register and return the old data.
+     - high
+     - The abort takes effect in the cycle after the write, and from then
+       on reads return the macro's data until the retry's W1. The design
+       already blocked the hit with the registered abort, so only the text
+       changed.
+     - the Murphi pipeline model, the ``tt:safety`` proof, ``tb_tt``
+   * - R-22
+     - A fence set by the block meets a ``FENCE_CLR`` or ``MCE`` clear, or
+       software clears a stream between the verdict and the fence, and the
+       fence of an unrepairable macro is lost.
+     - high
+     - The block applies the fence at the end of its pipeline whatever was
+       cleared in between, and a set wins over a clear in one cycle.
+     - ``tb_fault`` (random clears against verdicts)
+   * - R-23
+     - A history macro under transparent test is found unrepairable. The
+       text gave no stop for a fence, so the macro stayed in service for the
+       rest of the pass.
+     - high
+     - A fence is a stop reason, so the tester leaves at the word boundary.
+       ``FENCE``, ``mce_o`` and ``job_retry_o`` do not wait for it.
+     - planned: a fence arriving while the sweep is on the fenced macro;
+       ``fence_runtime`` covers the tester on the other macro of the stream
+   * - R-24
+     - A START accepted while the analyzer still works on the previous run
+       of the same macro, then an ABORT. The text cleared the ``ANA`` word at
+       "start", which either lost the previous verdict or contradicted the
+       rule for aborted runs.
+     - medium
+     - ``ANA`` is cleared at the launch, the previous allocation always ends
+       before it, and an ABORT before the launch acts just after it.
+     - ``bira_runs``
+   * - R-25
+     - A START names a history macro whose word sits between W1 and W2. The
+       text did not say when the macro starts dropping engine accesses, and
+       one reading left ``~D`` in a row outside the run.
+     - medium
+     - The macros drop engine accesses from the launch, and the launch waits
+       for the tester to leave them at the word boundary.
+     - ``tt_stop``
+   * - R-26
+     - ``rst_ni`` withdraws a quiesce request whose acknowledge is on its way,
+       and the late acknowledge grants the first request after reset.
+     - medium
+     - After reset the first request waits until the acknowledge has been low
+       for ``QSC_TIMEOUT`` cycles in a row, and an acknowledge that rises
+       before any request is waited out. A time-out meeting an acknowledge is a
+       grant.
+     - planned with the quiesce handshake
+   * - R-27
+     - The last POST wave finds an unrepairable macro. ``mem_ready_o`` rose
+       with the wave's end, so the macro served jobs before its fence, and
+       fences of earlier waves pulsed ``job_retry_o`` with no job running.
+     - medium
+     - ``mem_ready_o`` waits for the last analysis and its fences, and
+       ``job_retry_o`` pulses only after ``mem_ready_o``.
+     - ``bira_post3`` (an unrepairable Huffman macro fenced before
+       ``mem_ready_o`` with no pulse), ``tb_sched``
+   * - R-28
+     - ``rst_ni`` falls between W1 and W2 of a transparent word, and the word
+       keeps ``~D``.
+     - low
+     - No design change. The specification states that the word under test is
+       lost with an engine-domain reset, as the engine's own state is.
+     - none
+   * - R-29
+     - TARGET_GO outcomes were open: a target of 16 or more, a blocked
+       target, a second TARGET_GO, the pass that was cut short.
+     - low
+     - The specification gives each outcome as the design behaves.
+     - ``tb_tt`` sweep cases, ``tt_regs``

@@ -455,7 +455,8 @@ Software runs
 ~~~~~~~~~~~~~
 
 A START accepted at a ``CTRL`` write sets ``RUN_BUSY``. The macros of
-``MASK`` drop engine accesses for the whole run. When the last result is in,
+``MASK`` drop engine accesses from the launch of the run to its end. Between
+the accepted write and the launch they keep serving the engine. When the last result is in,
 ``RUN_BUSY`` falls and ``RUN_DONE`` (and ``RUN_FAIL`` if any compare failed)
 is raised in the same cycle. The run is launched within three cycles of the
 accepted write, or later while the analyzer is busy with the previous run or
@@ -484,7 +485,13 @@ A request is never withdrawn before its acknowledge. When the block's
 time-out expires, the request and its resource fields are held until the
 acknowledge rises, the grant is then released unused (the request falls
 without any test), and the block waits for the acknowledge to fall. An
+acknowledge seen high in the cycle the time-out expires is a grant. An
 acknowledge can therefore never be taken as the grant of a later request.
+
+An ``rst_ni`` reset can withdraw a request whose acknowledge is on its way.
+After reset the block therefore raises its first request only when the
+acknowledge has been low for ``QSC_TIMEOUT`` cycles in a row, and waits out
+an acknowledge that rises before any request of its own.
 
 Transparent testing
 -------------------
@@ -529,13 +536,16 @@ the cycle of the write stands, but the word is aborted, no op of it is
 accepted from the next cycle on, and the retry's R1 is offered two cycles
 after the write. Invalidating the holding register clears its valid bit
 only, so a read that hit in the cycle of the write still returns ``D``. The
+abort takes effect in the cycle after the write. From that cycle on an
+engine read of the word returns the macro's data (the engine's write) until
+the retry's W1 is accepted. The
 data of an R1 or R2 of an aborted or dropped word are discarded. The abort
 count rises once per try and is cleared when the word is tested, skipped or
 dropped.
 
-Every other reason to stop (sweep disabled, a March run or quiesce window
-for the macro, a remap change, a move to another macro) takes effect only at
-a word boundary. If W1 has not been accepted when the stop is requested, the
+Every other reason to stop (sweep disabled, a March run waiting for the
+macro, a quiesce window, a remap change, a fence of the macro, a move to
+another macro) takes effect only at a word boundary. If W1 has not been accepted when the stop is requested, the
 word is dropped at once (the macro still holds ``D``). Otherwise the word
 runs on to W2's acceptance with the hold window intact, and the collar
 leaves transparent mode in the next cycle. The macro therefore never holds
@@ -546,7 +556,14 @@ abort of a word that is running on ends it without a retry, and the collar
 leaves transparent mode in the cycle after the abort takes effect. A remap
 is applied, and a March run starts on a history macro, only after its collar
 has left transparent mode. A word ends (tested, skipped or dropped) within
-16 cycles in which the port of its offered op is idle.
+16 cycles in which the port of its offered op is idle. Every bound of the
+tester counts such cycles: an engine that keeps a port busy holds the word,
+and with it the stop, as long as it does so.
+
+An ``rst_ni`` reset returns the word engine to idle and clears the holding
+register. A word caught between W1 and W2 keeps ``~D`` in the macro, so the
+contents of the word under test are lost with an engine-domain reset, as is
+the engine's own state.
 
 Sweep
 ~~~~~
@@ -556,7 +573,12 @@ history macros in index order, each from ``TT_LO`` to ``TT_HI``, and wraps
 from the last to the first. A macro in a March run or fenced is passed over.
 A TARGET_GO write makes the tester move to ``TT_CTRL.TARGET`` at the next
 word boundary and run one pass over it, after which the sweep goes on with
-the next macro. A pass ends when every word of the range has been tested or
+the macro after the target. TARGET_GO is ignored while SWEEP is clear, before
+``mem_ready_o`` and when TARGET is 16 or above. A later TARGET_GO replaces
+one that has not yet reached its word boundary. A target in a March run or
+fenced is passed over like any blocked macro. A pass cut short by a stop, a
+block or a TARGET_GO is not counted, and the next pass over that macro starts
+again at ``TT_LO``. A pass ends when every word of the range has been tested or
 skipped. Its macro's pass count is then incremented.
 
 A check fail (any logical bit of R2 differing from ``~D``) gives a fail
@@ -658,9 +680,12 @@ release only the fails seen in spare rows by an analyzed run add to them.
    ...      ...             ...    one word per macro, to 0x2DC
    ======== =============== ====== =====================================================
 
-A macro's ``ANA`` word is cleared when an analyzed run that includes it
-starts and is written when its allocation ends, at most 64 cycles after
-``RUN_DONE``. A new run (a POST wave included) starts only when the analyzer
+A macro's ``ANA`` word is cleared when an analyzed run that includes it is
+launched and is written when its allocation ends, at most 64 cycles after
+``RUN_DONE``. The allocation of a run always ends, and its words are written,
+before the next run is launched. An ABORT that arrives before the launch
+takes effect just after it, so the run still clears the words of its
+macros. A new run (a POST wave included) starts only when the analyzer
 is idle, and a START accepted while it is busy waits for it. Not yet built: applying a proposal,
 spare tests and pending repairs. When they are built, the fail entries and
 must-repair lines of a failing macro are kept, tagged by macro, until its
@@ -719,9 +744,15 @@ high until software clears it, sets ``EVENT.FENCE`` and pulses
 ``job_retry_o`` for each newly fenced stream, so that the job scheduler
 retries the in-flight job. A new unrepairable verdict on a stream that is
 already fenced raises ``mce_o`` and the event again without a pulse. The
-fence follows the write of the ``ANA`` word by a few cycles. A history macro
+fence and ``mce_o`` follow the write of the ``ANA`` word by two cycles, and
+the block sets them at that point whatever software cleared in between. When
+a fence or ``mce_o`` set by the block meets a ``FENCE_CLR`` or ``MCE`` clear
+in the same cycle, the set wins. A stream cleared by software and fenced again
+by the block counts as newly fenced. ``job_retry_o`` pulses only after
+``mem_ready_o`` has risen, because no job runs before it. A history macro
 under transparent test is fenced only when the tester has left it at the end
-of its word. An unrepairable table macro also fences every hash-head and
+of its word, which the fence makes the tester reach. ``FENCE``, ``mce_o`` and
+the pulse do not wait for it. An unrepairable table macro also fences every hash-head and
 Huffman collar, and ``FENCE`` then reads 8'hFF. A ``FENCE_CLR`` write that
 clears any stream lifts the table fence. Fences and ``mce_o`` are lost with
 ``rst_ni``. With
@@ -793,7 +824,8 @@ in waves. The macros are taken in order of depth class, deepest first
 (history, hash head, Huffman), and by index within a class. Each wave takes the
 next ``BUDGET`` macros of that order, so a wave's last slots are filled from
 the next class. ``BUDGET`` is read when a wave starts. Each wave is an
-automatic run over its macros. When the last wave ends, ``POST_DONE`` (and
+automatic run over its macros. When the last wave has ended and its
+analysis and the fences that follow it are done, ``POST_DONE`` (and
 ``POST_FAIL`` if any macro failed) is raised and ``mem_ready_o`` rises.
 
 ``BUDGET`` is loaded from ``post_budget_i`` in the first cycle after reset
@@ -806,9 +838,10 @@ release.
 With ``post_en_i`` low, the block loads the fuses, sets ``WAIT_RELEASE`` and
 waits. Software can run tests in that state. Writing RELEASE raises
 ``mem_ready_o`` and ``POST_DONE``. Not yet built: analysis, spare tests and
-repair of failing macros before ``mem_ready_o``. In this release a macro that
-fails POST stays in service and is shown in ``MACRO_FAIL`` and
-``POST_FAIL``.
+repair of failing macros before ``mem_ready_o``. In this release a repairable
+macro that fails POST stays in service and is shown in ``MACRO_FAIL``,
+``POST_FAIL`` and its ``ANA`` word, and an unrepairable one is fenced before
+``mem_ready_o`` rises.
 
 TAP
 ---

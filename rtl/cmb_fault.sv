@@ -12,6 +12,7 @@ module cmb_fault #(
     input  logic                       fence_clr_we_i,
     input  logic              [NS-1:0] fence_clr_i,
     input  logic                       mce_clr_i,
+    input  logic                       mem_ready_i,
     // fences and errors
     output logic              [NS-1:0] fence_o,
     output logic              [NM-1:0] macro_fenced_o,
@@ -87,7 +88,8 @@ module cmb_fault #(
       fence_q       <= (fence_q & ~sw_clr) | sw_set | block_set;
       table_fence_q <= table_hit | (table_fence_q & ~|sw_clr);
       mce_q         <= |block_set | (mce_q & ~mce_clr_i);
-      job_retry_q   <= block_set & ~fence_q;
+      // no job runs before mem_ready, so fences found by POST retry nothing
+      job_retry_q   <= block_set & ~fence_q & {NS{mem_ready_i}};
       fence_evt_q   <= |block_set;
     end
   end

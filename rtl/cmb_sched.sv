@@ -72,6 +72,7 @@ module cmb_sched #(
     SCHED_LOAD,
     SCHED_ISSUE,
     SCHED_RUN,
+    SCHED_SETTLE,
     SCHED_WAIT_RELEASE,
     SCHED_READY
   } sched_state_e;
@@ -104,6 +105,11 @@ module cmb_sched #(
   logic post_fail_q;
   logic post_done_evt_q;
   logic mem_ready_q;
+
+  // cycles from the analyzer going idle to the fence update
+  localparam int unsigned SETTLE_CYCLES = 3;
+  localparam int unsigned SETTLE_W = 2;
+  logic [SETTLE_W-1:0] settle_q;
 
   // wave composition
   always_comb begin
@@ -138,6 +144,7 @@ module cmb_sched #(
       post_fail_q     <= 1'b0;
       post_done_evt_q <= 1'b0;
       mem_ready_q     <= 1'b0;
+      settle_q        <= '0;
     end else begin
       post_done_evt_q <= 1'b0;
       unique case (state_q)
@@ -159,13 +166,25 @@ module cmb_sched #(
         SCHED_RUN: begin
           if (march_done_i) begin
             if (pos_q == POS_W'(NM)) begin
-              state_q         <= SCHED_READY;
-              post_fail_q     <= fail_acc_q || march_fail_i;
-              post_done_evt_q <= 1'b1;
-              mem_ready_q     <= 1'b1;
+              state_q    <= SCHED_SETTLE;
+              settle_q   <= SETTLE_W'(SETTLE_CYCLES);
+              fail_acc_q <= fail_acc_q || march_fail_i;
             end else begin
               state_q    <= SCHED_LOAD;
               fail_acc_q <= fail_acc_q || march_fail_i;
+            end
+          end
+        end
+        // the last wave's verdicts and the fences that follow them land before mem_ready
+        SCHED_SETTLE: begin
+          if (!ana_busy_i) begin
+            if (settle_q == '0) begin
+              state_q         <= SCHED_READY;
+              post_fail_q     <= fail_acc_q;
+              post_done_evt_q <= 1'b1;
+              mem_ready_q     <= 1'b1;
+            end else begin
+              settle_q <= settle_q - SETTLE_W'(1);
             end
           end
         end
@@ -250,7 +269,7 @@ module cmb_sched #(
 
   // status
   assign post_busy_o = (state_q == SCHED_FUSE) || (state_q == SCHED_LOAD) ||
-      (state_q == SCHED_ISSUE) || (state_q == SCHED_RUN);
+      (state_q == SCHED_ISSUE) || (state_q == SCHED_RUN) || (state_q == SCHED_SETTLE);
   assign post_fail_o = post_fail_q;
   assign post_done_evt_o = post_done_evt_q;
   assign mem_ready_o = mem_ready_q;

@@ -509,6 +509,7 @@ module cmb_top
       .fence_clr_we_i(regs_sw.fence_clr_we),
       .fence_clr_i   (regs_sw.fence_clr),
       .mce_clr_i     (regs_sw.mce_clr),
+      .mem_ready_i   (mem_ready),
       .fence_o       (fence),
       .macro_fenced_o(macro_fenced),
       .mce_o         (mce_o),

@@ -1196,7 +1196,7 @@ class Model:
         stream = self.cfg.stream(m)
         streams = ALL_STREAMS if stream is None else 1 << stream
         for s in range(NUM_STREAMS):
-            if streams >> s & 1 and not self.fence >> s & 1:
+            if streams >> s & 1 and not self.fence >> s & 1 and self.mem_ready:
                 self.retry_pulses[s] += 1
         self.fence |= streams
         if stream is None:

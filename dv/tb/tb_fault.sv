@@ -40,6 +40,7 @@ module tb;
       .fence_clr_we_i(fence_clr_we),
       .fence_clr_i   (fence_clr),
       .mce_clr_i     (mce_clr),
+      .mem_ready_i   (1'b1),
       .fence_o       (fence),
       .macro_fenced_o(macro_fenced),
       .mce_o         (mce),

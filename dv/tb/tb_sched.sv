@@ -10,6 +10,9 @@ module tb;
   localparam int unsigned NM = num_macros(CFG);
   localparam int unsigned ENGINE_OVERHEAD = 12;
   localparam int unsigned GAP_MAX = 4;
+  // cycles from the analyzer going idle to the end of POST, for the fences that follow the
+  // last verdicts
+  localparam int unsigned SETTLE = 4;
   localparam int unsigned POST_LIMIT = 52000;
   localparam int unsigned RUN_W = $bits(cmb_run_req_t);
 
@@ -418,7 +421,7 @@ module tb;
           errors++;
         end
         if (post_en) begin
-          if (!end_due || cycle - end_ref > 2) begin
+          if (!end_due || cycle - end_ref > 2 + SETTLE) begin
             $error("POST_DONE out of place");
             errors++;
           end
@@ -442,7 +445,9 @@ module tb;
           end
         end
       end
-      if (end_due && !post_done_evt && cycle - end_ref > 2 && done_events == 0) begin
+      // the analyzer holds the end of POST while it is busy
+      if (end_due && ana_busy) end_ref <= cycle;
+      if (end_due && !post_done_evt && cycle - end_ref > 2 + SETTLE && done_events == 0) begin
         $error("POST_DONE missing");
         errors++;
         end_due <= 1'b0;
