@@ -268,9 +268,13 @@ def check_line(row):
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].strip() == row["old"]:
         return None
+    # a line that only moved is followed, because the row still names the same line
     moved = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
-    hint = f" (the text is now on line {moved[0]})" if len(moved) == 1 else ""
-    return "line gone" + hint
+    if len(moved) == 1:
+        print(f"{row['id']}: {row['file']} line {number} moved to {moved[0]}")
+        row["line"] = str(moved[0])
+        return None
+    return "line gone"
 
 
 def select_rows(args, rows):
