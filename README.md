@@ -83,7 +83,7 @@ testbench in the simulator of record and in Verilator.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| fault-free POST, 24 macros, budget 8, reset release to `mem_ready_o` | 56,000 cycles | 51,404 cycles | `make test` (`post_full`) |
+| fault-free POST, 24 macros, budget 8, reset release to `mem_ready_o` | 56,000 cycles | 51,445 cycles | `make test` (`post_full`) |
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 99.8% (1,995 of 2,000) | `make test` (bira maps) |
