@@ -105,7 +105,7 @@ Not yet built (ports present, outputs driven inactive):
 - Quiesce handshake (`qsc_req_o` held low), so software runs after
   `mem_ready_o` do not check for live streams.
 - Slicing, ECC-triggered tests (`ecc_ce_i`, `ecc_ue_i` unused) and the
-  software lock.
+  software lock (`CTRL.LOCK` is stored but has no effect).
 - The fault response acts on unrepairable verdicts only, because repairable
   verdicts are not yet applied.
 - The analyzer's transparent lane: transparent fails are counted and raise
@@ -118,4 +118,13 @@ Checks and limits:
 - `make synth` meets 480 MHz before layout with 28.2 ps to spare. The layout
   has not been run, and the design (129,000 cells) is above the size at which
   the layout is to be taken at reduced sizes or unit by unit.
-- Mutants of the access unit are not yet enabled in CI.
+- The bridge's liveness proof takes 14 minutes (`make formal`), over the five
+  minutes aimed at for one proof. The bridge proofs assume resets at least
+  three clock edges long and eight quiet edges between them.
+- The analyzer disagrees with the exhaustive solver on 5 of 2,000 maps (see
+  above), inside the 98% requirement.
+- The spare-row write enable of the collars has the least slack before
+  layout and fans out to a whole row of flops.
+- An engine-domain reset between the complement write and the restore of a
+  transparent word leaves that word complemented (stated in the
+  specification).
