@@ -19,8 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/cmb_pkg.sv"
 // the software lock bit is read by slicing and ecc-triggered tests, which are not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*regs_sw*"
 
-// the transparent lane of the analyzer and the readback of spare defects belong to the repair flow, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*tt_lane_*"
+// the readback of spare defects belongs to the repair flow, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'defect'*"
 
 // only history macros are tested in transparent mode, so the table bits of the held run mask are not read

@@ -14,6 +14,10 @@ module cmb_bira #(
     input logic defect_we_i,
     input logic [cmb_pkg::MACRO_IDX_W-1:0] defect_macro_i,
     input cmb_pkg::cmb_defect_t defect_i,
+    input logic tt_pass_start_i,
+    input logic [4:0] tt_macro_i,
+    input cmb_pkg::cmb_fail_rec_t tt_rec_i,
+    input logic tt_pass_end_i,
     output cmb_pkg::cmb_defect_t [NM-1:0] defect_o,
     output logic busy_o,
     output cmb_pkg::cmb_ana_t [NM-1:0] ana_o,
@@ -22,13 +26,14 @@ module cmb_bira #(
 
   import cmb_pkg::*;
 
-  // one lane per active macro, to be raised by one for the transparent tester
-  localparam int unsigned NUM_LANES = CFG.max_active;
-  localparam int unsigned LANE_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  // one lane per active macro and the transparent lane last
+  localparam int unsigned RUN_LANES = CFG.max_active;
+  localparam int unsigned TT_LANE = RUN_LANES;
+  localparam int unsigned NUM_LANES = RUN_LANES + 1;
   localparam int unsigned STORE = CFG.fail_store;
   localparam int unsigned ROW_BITS = addr_width(max_depth(CFG));
   localparam int unsigned ALLOC_LAT = 4;
-  localparam int unsigned STEP_LAST = NUM_LANES + ALLOC_LAT - 1;
+  localparam int unsigned STEP_LAST = RUN_LANES + ALLOC_LAT - 1;
   localparam int unsigned STEP_W = $clog2(STEP_LAST + 1);
 
   typedef logic [NM-1:0][COL_W-1:0] widths_t;
@@ -56,7 +61,7 @@ module cmb_bira #(
 
   logic bind_pending_q;
   logic [NM-1:0] mask_q;
-  logic [NUM_LANES-1:0][NM-1:0] bind_sel;
+  logic [RUN_LANES-1:0][NM-1:0] bind_sel;
   logic [NUM_LANES-1:0][MACRO_IDX_W-1:0] bind_macro;
   logic [NUM_LANES-1:0][NM-1:0] bind_q;
   logic [NUM_LANES-1:0] lane_bound_q;
@@ -84,11 +89,37 @@ module cmb_bira #(
   logic [NUM_LANES-1:0][1:0] lane_spare_many;
   logic [NUM_LANES-1:0][1:0][COL_W-1:0] lane_spare_col;
 
-  logic [LANE_W-1:0] alloc_lane;
+  logic tt_start_q;
+  logic [4:0] tt_macro_q;
+  logic tt_end_q;
+  logic tt_due_q;
+  logic tt_feed;
+  logic [ALLOC_LAT-1:0] tt_flight_q;
+  logic tt_busy;
+  logic tt_result;
+  logic hold_step;
+
+  logic [NUM_LANES-1:0] alloc_sel;
+  logic run_feed;
   logic alloc_in_valid;
+  logic alloc_in_bound;
   logic [MACRO_IDX_W-1:0] alloc_in_macro;
   logic [COL_W-1:0] alloc_in_width;
   cmb_defect_t alloc_in_defect;
+  logic alloc_in_fail;
+  logic alloc_in_overflow;
+  logic alloc_in_unrepairable;
+  logic [STORE-1:0] alloc_in_entry_valid;
+  logic [STORE-1:0][ROW_BITS-1:0] alloc_in_entry_row;
+  logic [STORE-1:0][COL_W-1:0] alloc_in_entry_col;
+  logic [1:0] alloc_in_must_row_valid;
+  logic [1:0][ROW_BITS-1:0] alloc_in_must_row;
+  logic alloc_in_must_col_valid;
+  logic [COL_W-1:0] alloc_in_must_col;
+  logic [1:0] alloc_in_spare_bad;
+  logic [1:0] alloc_in_spare_many;
+  logic [1:0][COL_W-1:0] alloc_in_spare_col;
+  cmb_remap_t alloc_in_remap;
   logic alloc_valid;
   logic [MACRO_IDX_W-1:0] alloc_macro;
   cmb_ana_t alloc_ana;
@@ -133,9 +164,11 @@ module cmb_bira #(
           step_q  <= '0;
         end
         BIRA_ALLOC: begin
-          step_q <= step_q + 1'b1;
-          if (step_q == STEP_W'(STEP_LAST)) begin
-            state_q <= BIRA_IDLE;
+          if (!hold_step) begin
+            step_q <= step_q + 1'b1;
+            if (step_q == STEP_W'(STEP_LAST)) begin
+              state_q <= BIRA_IDLE;
+            end
           end
         end
         default: state_q <= BIRA_IDLE;
@@ -143,7 +176,40 @@ module cmb_bira #(
     end
   end
 
-  assign busy_o = state_q != BIRA_IDLE;
+  // a launch decided in the cycle before a pass ended is let through, because its own allocation
+  // comes long after the pass's one
+  assign busy_o = (state_q != BIRA_IDLE) || (tt_busy && !run_start_i);
+
+  // transparent pass binding
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_start_q <= 1'b0;
+      tt_macro_q <= '0;
+    end else begin
+      tt_start_q <= tt_pass_start_i;
+      if (tt_pass_start_i) begin
+        tt_macro_q <= tt_macro_i;
+      end
+    end
+  end
+
+  // transparent pass end
+  // the last record of a pass arrives with the end pulse and is in the lane two cycles later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tt_end_q    <= 1'b0;
+      tt_due_q    <= 1'b0;
+      tt_flight_q <= '0;
+    end else begin
+      tt_end_q    <= tt_pass_end_i && lane_bound_q[TT_LANE];
+      tt_due_q    <= tt_end_q;
+      tt_flight_q <= {tt_flight_q[ALLOC_LAT-2:0], tt_feed};
+    end
+  end
+
+  assign tt_feed   = tt_due_q && lane_fail[TT_LANE];
+  assign tt_busy   = tt_end_q || tt_due_q || (|tt_flight_q);
+  assign tt_result = tt_flight_q[ALLOC_LAT-1];
 
   // lane binding in macro order
   // the mask is registered before the count to keep the port off the path, so records are taken
@@ -161,16 +227,16 @@ module cmb_bira #(
   end
 
   always_comb begin
-    logic [NUM_LANES:0] token;
+    logic [RUN_LANES:0] token;
     token    = '0;
     token[0] = 1'b1;
     bind_sel = '0;
     for (int unsigned m = 0; m < NM; m++) begin
-      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      for (int unsigned l = 0; l < RUN_LANES; l++) begin
         bind_sel[l][m] = mask_q[m] && token[l];
       end
       if (mask_q[m]) begin
-        token = {token[NUM_LANES-1:0], 1'b0};
+        token = {token[RUN_LANES-1:0], 1'b0};
       end
     end
   end
@@ -178,10 +244,19 @@ module cmb_bira #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bind_q <= '0;
-    end else if (start) begin
-      bind_q <= '0;
-    end else if (bind_pending_q) begin
-      bind_q <= bind_sel;
+    end else begin
+      for (int unsigned l = 0; l < RUN_LANES; l++) begin
+        if (start) begin
+          bind_q[l] <= '0;
+        end else if (bind_pending_q) begin
+          bind_q[l] <= bind_sel[l];
+        end
+      end
+      if (tt_start_q) begin
+        for (int unsigned m = 0; m < NM; m++) begin
+          bind_q[TT_LANE][m] <= (32'(tt_macro_q) == m);
+        end
+      end
     end
   end
 
@@ -216,20 +291,24 @@ module cmb_bira #(
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       for (int unsigned m = 0; m < NM; m++) begin
         if (bind_q[l][m]) begin
-          rec_sel[l]   = rec_sel[l] | rec_i[m];
           remap_sel[l] = remap_sel[l] | remap_i[m];
+          if (l < RUN_LANES) begin
+            rec_sel[l] = rec_sel[l] | rec_i[m];
+          end
         end
       end
     end
+    rec_sel[TT_LANE] = tt_rec_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      for (int unsigned l = 0; l < RUN_LANES; l++) begin
         rec_valid_q[l] <= (state_q == BIRA_RUN) && rec_sel[l].valid && rec_sel[l].fail;
       end
+      rec_valid_q[TT_LANE] <= lane_bound_q[TT_LANE] && tt_rec_i.valid && tt_rec_i.fail;
     end
   end
 
@@ -249,7 +328,7 @@ module cmb_bira #(
     ) u_lane (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .clear_i          (start),
+        .clear_i          ((l == TT_LANE) ? tt_start_q : start),
         .rec_valid_i      (rec_valid_q[l]),
         .rec_multi_i      (rec_multi_q[l]),
         .rec_row_i        (rec_row_q[l]),
@@ -272,19 +351,74 @@ module cmb_bira #(
     );
   end
 
-  // allocation, one lane a cycle
-  assign alloc_lane = LANE_W'(step_q);
-  assign alloc_in_valid = (state_q == BIRA_ALLOC) && (32'(step_q) < NUM_LANES) &&
-      lane_bound_q[alloc_lane];
-  assign alloc_in_macro = lane_macro_q[alloc_lane];
+  // allocation, one run lane a cycle
+  // a due pass takes the allocator first and holds the run's step for a cycle, because its lane is
+  // cleared by the next pass
+  assign hold_step = tt_feed && (32'(step_q) < RUN_LANES);
+
+  always_comb begin
+    alloc_sel = '0;
+    if (tt_feed) begin
+      alloc_sel[TT_LANE] = 1'b1;
+    end else if (state_q == BIRA_ALLOC) begin
+      for (int unsigned l = 0; l < RUN_LANES; l++) begin
+        alloc_sel[l] = 32'(step_q) == l;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_in_bound          = 1'b0;
+    alloc_in_macro          = '0;
+    alloc_in_fail           = 1'b0;
+    alloc_in_overflow       = 1'b0;
+    alloc_in_unrepairable   = 1'b0;
+    alloc_in_entry_valid    = '0;
+    alloc_in_entry_row      = '0;
+    alloc_in_entry_col      = '0;
+    alloc_in_must_row_valid = '0;
+    alloc_in_must_row       = '0;
+    alloc_in_must_col_valid = 1'b0;
+    alloc_in_must_col       = '0;
+    alloc_in_spare_bad      = '0;
+    alloc_in_spare_many     = '0;
+    alloc_in_spare_col      = '0;
+    alloc_in_remap          = '0;
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      if (alloc_sel[l]) begin
+        alloc_in_bound          = alloc_in_bound | lane_bound_q[l];
+        alloc_in_macro          = alloc_in_macro | lane_macro_q[l];
+        alloc_in_fail           = alloc_in_fail | lane_fail[l];
+        alloc_in_overflow       = alloc_in_overflow | lane_overflow[l];
+        alloc_in_unrepairable   = alloc_in_unrepairable | lane_unrepairable[l];
+        alloc_in_entry_valid    = alloc_in_entry_valid | lane_entry_valid[l];
+        alloc_in_entry_row      = alloc_in_entry_row | lane_entry_row[l];
+        alloc_in_entry_col      = alloc_in_entry_col | lane_entry_col[l];
+        alloc_in_must_row_valid = alloc_in_must_row_valid | lane_must_row_valid[l];
+        alloc_in_must_row       = alloc_in_must_row | lane_must_row[l];
+        alloc_in_must_col_valid = alloc_in_must_col_valid | lane_must_col_valid[l];
+        alloc_in_must_col       = alloc_in_must_col | lane_must_col[l];
+        alloc_in_spare_bad      = alloc_in_spare_bad | lane_spare_bad[l];
+        alloc_in_spare_many     = alloc_in_spare_many | lane_spare_many[l];
+        alloc_in_spare_col      = alloc_in_spare_col | lane_spare_col[l];
+        alloc_in_remap          = alloc_in_remap | lane_remap_q[l];
+      end
+    end
+  end
+
+  assign run_feed = (state_q == BIRA_ALLOC) && !tt_feed && (32'(step_q) < RUN_LANES) &&
+      alloc_in_bound;
+  assign alloc_in_valid = run_feed || tt_feed;
 
   always_comb begin
     alloc_in_width  = '0;
     alloc_in_defect = '0;
-    for (int unsigned m = 0; m < NM; m++) begin
-      if (bind_q[alloc_lane][m]) begin
-        alloc_in_width  = alloc_in_width | WIDTHS[m];
-        alloc_in_defect = alloc_in_defect | defect_q[m];
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      for (int unsigned m = 0; m < NM; m++) begin
+        if (alloc_sel[l] && bind_q[l][m]) begin
+          alloc_in_width  = alloc_in_width | WIDTHS[m];
+          alloc_in_defect = alloc_in_defect | defect_q[m];
+        end
       end
     end
   end
@@ -297,20 +431,20 @@ module cmb_bira #(
       .valid_i         (alloc_in_valid),
       .macro_i         (alloc_in_macro),
       .width_i         (alloc_in_width),
-      .fail_i          (lane_fail[alloc_lane]),
-      .overflow_i      (lane_overflow[alloc_lane]),
-      .unrepairable_i  (lane_unrepairable[alloc_lane]),
-      .entry_valid_i   (lane_entry_valid[alloc_lane]),
-      .entry_row_i     (lane_entry_row[alloc_lane]),
-      .entry_col_i     (lane_entry_col[alloc_lane]),
-      .must_row_valid_i(lane_must_row_valid[alloc_lane]),
-      .must_row_i      (lane_must_row[alloc_lane]),
-      .must_col_valid_i(lane_must_col_valid[alloc_lane]),
-      .must_col_i      (lane_must_col[alloc_lane]),
-      .spare_bad_i     (lane_spare_bad[alloc_lane]),
-      .spare_many_i    (lane_spare_many[alloc_lane]),
-      .spare_col_i     (lane_spare_col[alloc_lane]),
-      .remap_i         (lane_remap_q[alloc_lane]),
+      .fail_i          (alloc_in_fail),
+      .overflow_i      (alloc_in_overflow),
+      .unrepairable_i  (alloc_in_unrepairable),
+      .entry_valid_i   (alloc_in_entry_valid),
+      .entry_row_i     (alloc_in_entry_row),
+      .entry_col_i     (alloc_in_entry_col),
+      .must_row_valid_i(alloc_in_must_row_valid),
+      .must_row_i      (alloc_in_must_row),
+      .must_col_valid_i(alloc_in_must_col_valid),
+      .must_col_i      (alloc_in_must_col),
+      .spare_bad_i     (alloc_in_spare_bad),
+      .spare_many_i    (alloc_in_spare_many),
+      .spare_col_i     (alloc_in_spare_col),
+      .remap_i         (alloc_in_remap),
       .defect_i        (alloc_in_defect),
       .valid_o         (alloc_valid),
       .macro_o         (alloc_macro),
@@ -334,7 +468,11 @@ module cmb_bira #(
         if (alloc_valid && (32'(alloc_macro) == m)) begin
           ana_q[m]      <= alloc_ana;
           proposal_q[m] <= clean_fields(alloc_proposal);
-          defect_q[m]   <= alloc_defect;
+        end
+
+        // spare defects are taken from analyzed runs only
+        if (alloc_valid && !tt_result && (32'(alloc_macro) == m)) begin
+          defect_q[m] <= alloc_defect;
         end
         if (defect_we_i && (32'(defect_macro_i) == m)) begin
           defect_q[m] <= defect_i;
@@ -354,6 +492,7 @@ module cmb_bira #(
     for (int unsigned m = 0; m < NM; m++) begin
       unused_rec = unused_rec ^ (^rec_i[m].elem) ^ (^rec_i[m].opi) ^ (^(rec_i[m].row >> ROW_BITS));
     end
+    unused_rec = unused_rec ^ (^tt_rec_i.elem) ^ (^tt_rec_i.opi) ^ (^(tt_rec_i.row >> ROW_BITS));
   end
 
 `ifndef SYNTHESIS
@@ -375,37 +514,69 @@ module cmb_bira #(
   assert property (bind_pending_q |-> !(|(mask_q & rec_valid_vector)));
 
   a_mask_fits_lanes :
-  assert property (start |-> $countones(run_mask_i) <= NUM_LANES);
+  assert property (start |-> $countones(run_mask_i) <= RUN_LANES);
 
   a_aborted_with_done :
   assert property (run_aborted_i |-> run_done_i);
 
   a_result_while_busy :
-  assert property (alloc_valid |-> state_q == BIRA_ALLOC);
+  assert property (alloc_valid |-> state_q == BIRA_ALLOC || tt_result);
 
+  // the transparent lane can be bound to the next pass before its result is out
   logic [NM-1:0] bound_macros;
   always_comb begin
     bound_macros = '0;
-    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+    for (int unsigned l = 0; l < RUN_LANES; l++) begin
       bound_macros = bound_macros | bind_q[l];
     end
   end
 
   a_result_bound_macro :
-  assert property (alloc_valid |-> 32'(alloc_macro) < NM && |(bound_macros & (NM'(1) << alloc_macro)));
+  assert property (alloc_valid && !tt_result |-> 32'(alloc_macro) < NM &&
+      |(bound_macros & (NM'(1) << alloc_macro)));
+
+  a_pass_result_macro :
+  assert property (tt_feed |-> ##ALLOC_LAT 32'(alloc_macro) == $past(
+      32'(lane_macro_q[TT_LANE]), ALLOC_LAT
+  ));
 
   a_result_before_idle :
   assert property (state_q == BIRA_ALLOC && step_q == STEP_W'(STEP_LAST) |-> alloc_valid ||
-      !lane_bound_q[NUM_LANES-1]);
+      !lane_bound_q[RUN_LANES-1]);
+
+  // passes can hold the step, at most once every few cycles
+  int unsigned alloc_cycles;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_cycles <= 0;
+    end else begin
+      alloc_cycles <= (state_q == BIRA_ALLOC) ? alloc_cycles + 1 : 0;
+    end
+  end
 
   a_busy_bounded :
-  assert property (state_q == BIRA_DRAIN |-> ##(STEP_LAST+2) state_q == BIRA_IDLE);
+  assert property (alloc_cycles <= 2 * (STEP_LAST + 1));
+
+  a_one_feed :
+  assert property (!(tt_feed && run_feed));
+
+  a_pass_result :
+  assert property (tt_result |-> alloc_valid);
+
+  a_pass_macro_history :
+  assert property (tt_pass_start_i |-> 32'(tt_macro_i) < CFG.num_hist);
+
+  a_no_clear_before_feed :
+  assert property (tt_start_q |-> !tt_end_q);
+
+  a_no_pass_record_at_start :
+  assert property (tt_start_q |-> !(tt_rec_i.valid && tt_rec_i.fail));
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_checks
     a_bind_onehot :
     assert property ($onehot0(bind_q[l]));
 
-    if (l > 0) begin : g_packed
+    if (l > 0 && l < RUN_LANES) begin : g_packed
       a_lanes_packed :
       assert property (lane_bound_q[l] |-> lane_bound_q[l-1]);
     end

@@ -226,6 +226,7 @@ module cmb_top
   logic          [            NH-1:0][           7:0] tt_fails;
   logic                                               tt_fail_evt;
   logic                                               tt_pass_evt;
+  logic                                               tt_pass_start;
   cmb_fail_rec_t                                      tt_lane_rec;
   logic          [   MACRO_IDX_W-1:0]                 tt_lane_macro;
 
@@ -444,57 +445,62 @@ module cmb_top
   cmb_transparent #(
       .CFG(CFG)
   ) u_transparent (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .sweep_i    (regs_sw.tt_sweep),
-      .target_i   (regs_sw.tt_target),
-      .target_go_i(regs_sw.tt_target_go),
-      .lo_i       (regs_sw.tt_lo[HAW-1:0]),
-      .hi_i       (regs_sw.tt_hi[HAW-1:0]),
-      .mem_ready_i(mem_ready),
-      .block_i    (tt_block),
-      .sel_o      (tt_sel),
-      .tt_start_o (tt_start),
-      .tt_addr_o  (tt_addr),
-      .tt_last_o  (tt_last),
-      .tt_stop_o  (tt_stop),
-      .tt_idle_i  (tt_idle),
-      .tt_done_i  (tt_done),
-      .tt_skip_i  (tt_skip),
-      .tt_fail_i  (tt_fail),
-      .tt_rec_i   (tt_rec),
-      .active_o   (tt_active),
-      .macro_o    (tt_macro),
-      .word_o     (tt_word),
-      .passes_o   (tt_passes),
-      .skips_o    (tt_skips),
-      .fails_o    (tt_fails),
-      .fail_evt_o (tt_fail_evt),
-      .pass_evt_o (tt_pass_evt),
-      .rec_o      (tt_lane_rec),
-      .rec_macro_o(tt_lane_macro)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sweep_i     (regs_sw.tt_sweep),
+      .target_i    (regs_sw.tt_target),
+      .target_go_i (regs_sw.tt_target_go),
+      .lo_i        (regs_sw.tt_lo[HAW-1:0]),
+      .hi_i        (regs_sw.tt_hi[HAW-1:0]),
+      .mem_ready_i (mem_ready),
+      .block_i     (tt_block),
+      .sel_o       (tt_sel),
+      .tt_start_o  (tt_start),
+      .tt_addr_o   (tt_addr),
+      .tt_last_o   (tt_last),
+      .tt_stop_o   (tt_stop),
+      .tt_idle_i   (tt_idle),
+      .tt_done_i   (tt_done),
+      .tt_skip_i   (tt_skip),
+      .tt_fail_i   (tt_fail),
+      .tt_rec_i    (tt_rec),
+      .active_o    (tt_active),
+      .macro_o     (tt_macro),
+      .word_o      (tt_word),
+      .passes_o    (tt_passes),
+      .skips_o     (tt_skips),
+      .fails_o     (tt_fails),
+      .fail_evt_o  (tt_fail_evt),
+      .pass_evt_o  (tt_pass_evt),
+      .rec_o       (tt_lane_rec),
+      .pass_start_o(tt_pass_start),
+      .rec_macro_o (tt_lane_macro)
   );
 
   // redundancy analysis of logical runs to completion
   cmb_bira #(
       .CFG(CFG)
   ) u_bira (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .run_start_i   (march_start),
-      .run_mask_i    (march_run.mask[NM-1:0]),
-      .run_analyzed_i(!march_run.phys && !march_run.stop_on_fail),
-      .rec_i         (rec),
-      .run_done_i    (march_done),
-      .run_aborted_i (march_done && march_aborted && march_software),
-      .remap_i       (remap),
-      .defect_we_i   (1'b0),
-      .defect_macro_i('0),
-      .defect_i      ('0),
-      .defect_o      (defect),
-      .busy_o        (ana_busy),
-      .ana_o         (ana),
-      .proposal_o    (proposal)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .run_start_i    (march_start),
+      .run_mask_i     (march_run.mask[NM-1:0]),
+      .run_analyzed_i (!march_run.phys && !march_run.stop_on_fail),
+      .rec_i          (rec),
+      .run_done_i     (march_done),
+      .run_aborted_i  (march_done && march_aborted && march_software),
+      .remap_i        (remap),
+      .defect_we_i    (1'b0),
+      .defect_macro_i ('0),
+      .defect_i       ('0),
+      .tt_pass_start_i(tt_pass_start),
+      .tt_macro_i     (tt_macro),
+      .tt_rec_i       (tt_lane_rec),
+      .tt_pass_end_i  (tt_pass_evt),
+      .defect_o       (defect),
+      .busy_o         (ana_busy),
+      .ana_o          (ana),
+      .proposal_o     (proposal)
   );
 
   // fault response
@@ -700,6 +706,9 @@ module cmb_top
                      macro_fenced[m] && mem_ready && !march_mode[m] && !(m < NH && tt_sel[m%NH])
                      |-> mode[m] == MODE_FENCED);
   end
+  a_tt_record_macro :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   tt_lane_rec.fail |-> tt_lane_macro == tt_macro);
   a_quiesce_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !qsc_req_o);
 `endif

@@ -30,6 +30,7 @@ module cmb_transparent #(
     output logic                   [NH-1:0][ 7:0] fails_o,
     output logic                                  fail_evt_o,
     output logic                                  pass_evt_o,
+    output logic                                  pass_start_o,
     output cmb_pkg::cmb_fail_rec_t                rec_o,
     output logic                   [   4:0]       rec_macro_o
 );
@@ -185,12 +186,13 @@ module cmb_transparent #(
     end
   end
 
-  assign sel_o     = sel_q;
-  assign tt_addr_o = lo_q;
-  assign tt_last_o = hi_q;
-  assign active_o  = (state_q != ST_OFF);
-  assign macro_o   = 5'(macro_q);
-  assign word_o    = word_q;
+  assign sel_o        = sel_q;
+  assign tt_addr_o    = lo_q;
+  assign tt_last_o    = hi_q;
+  assign active_o     = (state_q != ST_OFF);
+  assign macro_o      = 5'(macro_q);
+  assign pass_start_o = start_q;
+  assign word_o       = word_q;
 
   // per-macro counts, saturating
   logic [NH-1:0][15:0] passes_q;

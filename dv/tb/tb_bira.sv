@@ -28,26 +28,34 @@ module tb;
   logic busy;
   cmb_ana_t [NM-1:0] ana;
   cmb_remap_t [NM-1:0] proposal;
+  logic tt_start;
+  logic [4:0] tt_macro;
+  cmb_fail_rec_t tt_rec;
+  logic tt_end;
 
   cmb_bira #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .run_start_i   (run_start),
-      .run_mask_i    (run_mask),
-      .run_analyzed_i(run_analyzed),
-      .rec_i         (rec),
-      .run_done_i    (run_done),
-      .run_aborted_i (run_aborted),
-      .remap_i       (remap),
-      .defect_we_i   (defect_we),
-      .defect_macro_i(defect_macro),
-      .defect_i      (defect_in),
-      .defect_o      (defect_out),
-      .busy_o        (busy),
-      .ana_o         (ana),
-      .proposal_o    (proposal)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .run_start_i    (run_start),
+      .run_mask_i     (run_mask),
+      .run_analyzed_i (run_analyzed),
+      .rec_i          (rec),
+      .run_done_i     (run_done),
+      .run_aborted_i  (run_aborted),
+      .remap_i        (remap),
+      .defect_we_i    (defect_we),
+      .defect_macro_i (defect_macro),
+      .defect_i       (defect_in),
+      .tt_pass_start_i(tt_start),
+      .tt_macro_i     (tt_macro),
+      .tt_rec_i       (tt_rec),
+      .tt_pass_end_i  (tt_end),
+      .defect_o       (defect_out),
+      .busy_o         (busy),
+      .ana_o          (ana),
+      .proposal_o     (proposal)
   );
 
   initial clk = 1'b0;
@@ -60,6 +68,7 @@ module tb;
   localparam int unsigned MA = 0;
   localparam int unsigned MB = 1;
   localparam int unsigned MZ = NM - 1;
+  localparam int unsigned MT = (CFG.num_hist > 2) ? 2 : MB;
   localparam int unsigned WA = macro_width(CFG, MA);
   localparam int unsigned WB = macro_width(CFG, MB);
 
@@ -90,6 +99,8 @@ module tb;
       rec[m]       = cmb_fail_rec_t'({$urandom, $urandom});
       rec[m].valid = 1'b0;
     end
+    tt_rec       = cmb_fail_rec_t'({$urandom, $urandom});
+    tt_rec.valid = 1'b0;
   endtask
 
   task automatic put(int unsigned m, int unsigned row, int unsigned col, bit multi = 1'b0);
@@ -106,6 +117,44 @@ module tb;
     rec[m].multi = 1'b0;
     rec[m].row   = ROW_W'(row);
     rec[m].col   = COL_W'($urandom_range(0, 63));
+  endtask
+
+  // transparent passes
+  task automatic tt_begin(int unsigned m);
+    @(negedge clk);
+    tt_start = 1'b1;
+    tt_macro = 5'(m);
+    @(negedge clk);
+    tt_start = 1'b0;
+    tt_macro = 5'($urandom);
+    quiet_records();
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic tt_put(int unsigned row, int unsigned col, bit multi = 1'b0);
+    tt_rec.valid = 1'b1;
+    tt_rec.fail  = 1'b1;
+    tt_rec.multi = multi;
+    tt_rec.row   = ROW_W'(row);
+    tt_rec.col   = COL_W'(col);
+  endtask
+
+  // the end pulse goes with the current record, as the last check of a pass does
+  task automatic tt_finish();
+    int unsigned cycles;
+    tt_end = 1'b1;
+    @(negedge clk);
+    tt_end = 1'b0;
+    quiet_records();
+    cycles = 1;
+    while (busy && cycles <= RESULT_LIMIT + 8) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (cycles > RESULT_LIMIT) begin
+      $error("pass allocation took %0d cycles after the pass end", cycles);
+      errors++;
+    end
   endtask
 
   task automatic step();
@@ -365,6 +414,9 @@ module tb;
     defect_macro = '0;
     defect_in    = '0;
     remap        = '0;
+    tt_start     = 1'b0;
+    tt_macro     = '0;
+    tt_end       = 1'b0;
     quiet_records();
     reset_dut();
 
@@ -701,6 +753,112 @@ module tb;
     put(MA, 3, 3);
     end_run();
     expect_result("after reset", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 3, 0, 0, 0, 0));
+
+    // transparent pass with a row failing in two columns
+    tt_begin(MB);
+    tt_put(6, 2);
+    step();
+    step();
+    tt_put(6, 5);
+    tt_finish();
+    expect_result("pass, one row", MB, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 6, 0, 0, 0, 0));
+    expect_result("pass, other macro", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 3, 0, 0, 0, 0));
+
+    // three multi-bit fails give three must-repair rows
+    tt_begin(MB);
+    tt_put(1, 0, 1'b1);
+    step();
+    tt_put(2, 0, 1'b1);
+    step();
+    tt_put(3, 5, 1'b1);
+    step();
+    tt_finish();
+    expect_result("pass, unrepairable", MB, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
+
+    // a clean pass leaves the result alone
+    tt_begin(MB);
+    repeat (4) step();
+    tt_finish();
+    expect_result("clean pass", MB, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
+
+    // a pass cut short leaves the result alone, and its fails do not reach the next pass
+    tt_begin(MB);
+    tt_put(4, 4);
+    step();
+    tt_put(4, 6);
+    step();
+    repeat (4) step();
+    if (busy) begin
+      $error("busy after a pass cut short");
+      errors++;
+    end
+    expect_result("pass cut short", MB, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
+    tt_begin(MB);
+    tt_put(9, 1);
+    tt_finish();
+    expect_result("pass after one cut short", MB, verdict(VERDICT_REPAIR, 0, 1), rmap(
+                  1, 9, 0, 0, 0, 0));
+
+    // a fail in a remapped row moves the entry, and the spare defects stay as they are
+    remap[MB] = rmap(1, 10, 0, 0, 0, 0);
+    tt_begin(MB);
+    tt_put(10, 4);
+    tt_finish();
+    expect_result("pass, remapped row", MB, verdict(VERDICT_REPAIR, 0, 1), rmap(0, 10, 1, 10, 0, 0
+                  ));
+    expect_defect("pass, remapped row", MB, '0);
+    remap[MB] = '0;
+
+    // run and pass allocations due together, the pass landing on each step of the run
+    for (int unsigned k = 0; k < 4; k++) begin
+      tt_begin(MT);
+      start_run((NM'(1) << MA) | (NM'(1) << MZ));
+      put(MA, 2, 7);
+      put(MZ, 5, 1);
+      tt_put(8 + k, 3, 1'b1);
+      step();
+      put(MZ, 5, 3);
+      run_done = 1'b1;
+      tt_end   = (k == 0);
+      @(negedge clk);
+      run_done = 1'b0;
+      quiet_records();
+      for (int unsigned j = 1; j <= k; j++) begin
+        tt_end = (j == k);
+        @(negedge clk);
+      end
+      tt_end = 1'b0;
+      repeat (RESULT_LIMIT) @(negedge clk);
+      if (busy) begin
+        $error("busy after run and pass allocations");
+        errors++;
+      end
+      expect_result($sformatf("together %0d, run lane 0", k), MA, verdict(VERDICT_REPAIR, 0, 1),
+                    rmap(1, 2, 0, 0, 0, 0));
+      expect_result($sformatf("together %0d, run lane 1", k), MZ, verdict(VERDICT_REPAIR, 0, 1),
+                    rmap(1, 5, 0, 0, 0, 0));
+      expect_result($sformatf("together %0d, pass", k), MT, verdict(VERDICT_REPAIR, 0, 1), rmap(
+                    1, 8 + k, 0, 0, 0, 0));
+    end
+
+    // a pass ending in the cycle of a launch
+    tt_begin(MT);
+    tt_put(12, 2, 1'b1);
+    tt_end    = 1'b1;
+    run_start = 1'b1;
+    run_mask  = NM'(1) << MA;
+    run_analyzed = 1'b1;
+    @(negedge clk);
+    tt_end    = 1'b0;
+    run_start = 1'b0;
+    run_analyzed = 1'b0;
+    quiet_records();
+    repeat (2) @(negedge clk);
+    put(MA, 3, 3);
+    end_run();
+    expect_result("pass at launch, run", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 3, 0, 0, 0, 0));
+    expect_result("pass at launch, pass", MT, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 12, 0, 0, 0, 0
+                  ));
 
     // random maps on full runs against the solver above
     for (int unsigned i = 0; i < RANDOM_MAPS; i++) begin

@@ -26,22 +26,26 @@ module tb;
   cmb_bira #(
       .CFG(CFG)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .run_start_i   (run_start),
-      .run_mask_i    (run_mask),
-      .run_analyzed_i(run_analyzed),
-      .rec_i         (rec),
-      .run_done_i    (run_done),
-      .run_aborted_i (run_aborted),
-      .remap_i       (remap),
-      .defect_we_i   (defect_we),
-      .defect_macro_i(defect_macro),
-      .defect_i      (defect),
-      .defect_o      (defect_out),
-      .busy_o        (busy),
-      .ana_o         (ana),
-      .proposal_o    (proposal)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .run_start_i    (run_start),
+      .run_mask_i     (run_mask),
+      .run_analyzed_i (run_analyzed),
+      .rec_i          (rec),
+      .run_done_i     (run_done),
+      .run_aborted_i  (run_aborted),
+      .remap_i        (remap),
+      .defect_we_i    (defect_we),
+      .defect_macro_i (defect_macro),
+      .defect_i       (defect),
+      .tt_pass_start_i(1'b0),
+      .tt_macro_i     ('0),
+      .tt_rec_i       ('0),
+      .tt_pass_end_i  (1'b0),
+      .defect_o       (defect_out),
+      .busy_o         (busy),
+      .ana_o          (ana),
+      .proposal_o     (proposal)
   );
 
   initial clk = 1'b0;
