@@ -139,13 +139,17 @@ Redundancy analyzer
 -------------------
 
 ``cmb_bira`` binds the macros of a run to ``max_active`` lanes in index
-order and registers each record after the binding mux. A lane
+order and registers each record after the binding mux. A further lane is
+bound to the history macro of each transparent pass and takes the records of
+its failing checks. A lane
 (``cmb_bira_lane``) keeps eight entries and the must-repair lines, and
 compares and updates in one registered stage, so the next record already
 sees the result and one record a cycle is taken on every lane. When the run
 ends, ``cmb_bira_alloc`` takes one lane per cycle through a four-stage
 pipeline that scores every candidate column in parallel and picks the
-cheapest by pairwise compares. An assertion checks every repairable proposal
+cheapest by pairwise compares. A pass that ends with fails goes to the
+allocator two cycles later, ahead of a run's lanes, whose step is held for
+that cycle. Its result is written six cycles after the pass ends. An assertion checks every repairable proposal
 against the stored fails. The scheduler holds the next run until the
 analyzer is idle, which is at most 13 cycles after the last run's done with
 eight lanes.

@@ -662,6 +662,17 @@ The proposal is the whole repair state in the fuse word layout, with the
 fields of invalid entries zero. For a clean or unrepairable macro it equals
 the current repair state.
 
+The analyzer also has a transparent lane. At the start of each transparent
+pass it is bound to the pass's history macro, and it takes the fail records
+of the pass's checks in the order of the words, with the same rules as a run
+lane. When a pass with at least one fail ends (every word of the range tested
+or skipped), the macro is allocated as the macros of a run are, with the
+repair state and defects it has at that time, and its ``ANA`` and
+``PROPOSAL`` words are written within 64 cycles of the ``TT_PASS`` event. A
+clean pass, and a pass cut short, leave them unchanged. When a run's
+allocation and a pass's allocation are due together, the order is free, and
+a run waiting for its launch waits for both.
+
 Spare defects are recorded per macro: for each spare row the set of its bad
 columns (one column, or more than one), and for the spare column its bad
 rows (up to two, or more than two). They are empty after reset. In this

@@ -80,6 +80,25 @@ under engine traffic, or on a macro whose sweep counts are tracked, is
 refused in the same way. The ``job_retry_o`` pulses are counted per stream
 from the start of the simulation and are not cleared by ``rst_ni``.
 
+A transparent pass with at least one fail is analyzed by the reference
+analyzer on the pass's fail records in word order, with the macro's repair
+state and defect record at that time, and an unrepairable verdict fences as
+a run's does. The fence of a tracked macro by its own pass is accepted,
+because the sweep passes over it from then on and its counts stay exact.
+A pass does not add to the defect record. Its ``ANA`` and ``PROPOSAL``
+words settle like a fence: the bits that change are left out of the compare
+until the test has polled ``ANA`` or waited 66 cycles. A clean pass and a
+pass cut short change nothing.
+
+A swept macro that is not tracked may end a pass at any time. When all its
+faults are stuck-at cells, the result of that pass is known, because a stuck
+cell fails a transparent check whatever the data, and ``ANA`` and
+``PROPOSAL`` are then compared on the bits that agree with both outcomes.
+With any other fault the two words are not compared. If such a pass can end
+unrepairable, the model refuses reads of ``FENCE``, ``MCE`` and ``EVENT``,
+an ``irq_o`` check with the ``FENCE`` enable and engine accesses to the
+stream until the stream is fenced or ``rst_ni`` is applied.
+
 Contents the model cannot know (after a stop, an abort, a reset in mid-run or
 under engine traffic) are marked unknown, and a case that would read them is
 rejected when its stimulus is generated. ``dv/model/test_cmb_model.py`` holds
@@ -228,9 +247,22 @@ Tests
                              random and alternating idle slots, cycles printed
                              against 32,768
    ``tt_defects``            stuck-at, transition, coupling and address decoder
-                             faults and a spare row defect behind a remap, three
-                             exact passes, fail counts, engine reads of the
-                             contents the faults left
+                             faults and a spare row defect behind a remap, exact
+                             passes with fail counts, a repairable first pass
+                             and an unrepairable second pass that fences
+                             stream 2, three repairable passes over the remap,
+                             engine reads of the contents the faults left once
+                             the fence is lifted
+   ``tt_analysis``           a stuck cell found by a pass gives a repairable
+                             verdict and its proposal, multi-bit fails in three
+                             rows of macro 11 give an unrepairable verdict with
+                             overflow, a fence of stream 5 once the tester
+                             has left the macro, ``mce_o``, one ``job_retry_o``
+                             pulse, the ``FENCE`` event and ``irq_o``, a pass
+                             cut short by clearing SWEEP and a clean pass
+                             leaving ``ANA`` and ``PROPOSAL`` unchanged,
+                             traffic on five other macros, macro 11 restored
+                             after ``FENCE_CLR``
    ``tt_stop``               SWEEP cleared at 60 points with and without
                              traffic, every word read back against the shadow,
                              March runs on the macro after the clear and with
@@ -330,6 +362,9 @@ The following must be seen in a passing suite:
   before and after W1, a March start while a word is between W1 and W2;
 * a transparent fail of each fault type and of a spare row behind a remap,
   and no fail from a defect in the column that carries no data;
+* a repairable and an unrepairable verdict of a transparent pass, a second
+  pass that changes the verdict, a pass cut short and a clean pass that leave
+  the result alone, and a fence from a transparent verdict;
 * every verdict with and without overflow, a moved spare row entry, a new
   column entry, a result kept by stop-on-fail and physical runs and cleared
   by an abort;

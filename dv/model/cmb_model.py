@@ -628,6 +628,8 @@ class Model:
         self.proposal = [None] * n
         self.defects = [None] * n
         self.analysis_log = []
+        self.ana_unknown = {}      # macro: (ANA, PROPOSAL) a pass may have left, or None
+        self.tt_maybe_fence = set()
 
     def reset_transparent(self):
         nh = self.cfg.num_hist
@@ -738,30 +740,41 @@ class Model:
         """ANA, PROPOSAL and the spare defect record after an analyzed run."""
         import cmb_bira_model as bm
         for m in macros:
-            macro = self.macros[m]
-            if self.defects[m] is None:
-                self.defects[m] = bm.Defects()
-            fm = bm.FaultMap(m, self.cfg.kind(m), macro.depth, macro.width,
-                             repair=Repair.from_word(macro.repair.word()),
-                             defects=self.defects[m])
             records = [bm.Rec(f.seq, f.elem, f.opi, f.row, f.col, f.multi)
                        for f in result.per_macro[m]]
-            ref = bm.reference(fm, records)
-            lane = bm.lane_of(records)
-            if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
-                ref.verdict, ref.overflow, ref.new_spares = bm.VERDICT_UNREPAIRABLE, True, 0
-            self.ana[m] = ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3
-            if ref.verdict == VERDICT_UNREPAIRABLE:
-                self.unrepairable(m)
-            state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
-            self.proposal[m] = bm.canonical(state)
+            self._allocate(m, records, True)
+            if m in self.ana_unknown:
+                del self.ana_unknown[m]
+                if self.tt_running and not self.fenced(m):
+                    self._tt_maybe_pass(m)
+            if self.fenced(m):
+                self.tt_maybe_fence.discard(m)
+
+    def _allocate(self, m, records, record_defects, transparent=False):
+        import cmb_bira_model as bm
+        macro = self.macros[m]
+        if self.defects[m] is None:
+            self.defects[m] = bm.Defects()
+        fm = bm.FaultMap(m, self.cfg.kind(m), macro.depth, macro.width,
+                         repair=Repair.from_word(macro.repair.word()),
+                         defects=self.defects[m])
+        ref = bm.reference(fm, records)
+        lane = bm.lane_of(records)
+        if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
+            ref.verdict, ref.overflow, ref.new_spares = bm.VERDICT_UNREPAIRABLE, True, 0
+        self.ana[m] = ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3
+        state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
+        self.proposal[m] = bm.canonical(state)
+        if ref.verdict == VERDICT_UNREPAIRABLE:
+            self.unrepairable(m, transparent)
+        if record_defects:
             self.defects[m] = ref.defects
-            solution = bm.solve(fm, records) if not lane.overflow else None
-            self.analysis_log.append(
-                (m, len(records), bm.VERDICT_NAMES[ref.verdict], ref.overflow, ref.new_spares,
-                 bm.repair_text(Repair.from_word(self.proposal[m])),
-                 "none" if solution is None else
-                 f"{solution.cost} {bm.repair_text(solution.state)}"))
+        solution = bm.solve(fm, records) if not lane.overflow else None
+        self.analysis_log.append(
+            (m, len(records), bm.VERDICT_NAMES[ref.verdict], ref.overflow, ref.new_spares,
+             bm.repair_text(Repair.from_word(self.proposal[m])),
+             "none" if solution is None else
+             f"{solution.cost} {bm.repair_text(solution.state)}"))
 
     def _apply_counts(self, macros, result):
         for m in macros:
@@ -864,6 +877,9 @@ class Model:
             return False
         if self.settle is not None and m in self.settle["macros"]:
             raise ModelError(f"engine access to macro {m} while its fence is arriving")
+        if m in self.maybe_fenced_macros():
+            raise ModelError(f"engine access to macro {m}, which a transparent verdict "
+                             "may fence at any time")
         return self.mem_ready and not self.fenced(m)
 
     def engine_write(self, m, row, data):
@@ -933,6 +949,7 @@ class Model:
             if running:
                 care &= ~(ST_RUN_FAIL | ST_RUN_STOPPED | ST_RUN_ABORTED | ST_CAP_VALID)
         elif addr == EVENT:
+            self._no_maybe_fence("EVENT")
             value = self.event
             care &= ~(self.event_maybe & ~self.event)
             if self.settle is not None and self.settle["event"] != self.event & EV_FENCE:
@@ -965,12 +982,14 @@ class Model:
             value = 0
             care = 0 if self.tt_running else 1
         elif addr == FENCE:
+            self._no_maybe_fence("FENCE")
             value = self.fence
             if self.settle is not None:
                 care &= ~(self.settle["fence"] ^ self.fence)
         elif addr in (FENCE_SET, FENCE_CLR):
             value = 0
         elif addr == MCE:
+            self._no_maybe_fence("MCE")
             value = int(self.mce)
             if self.settle is not None and self.settle["mce"] != self.mce:
                 care = 0
@@ -984,9 +1003,17 @@ class Model:
             value = self.proposal_word(m)
             if self.proposal[m] is None:
                 care = 0
+            elif m in self.ana_unknown:
+                care = self._maybe_care(m, 1, value)
+            elif self.settle is not None and m in self.settle["ana"]:
+                care &= ~(self.settle["ana"][m][1] ^ value)
         elif addr >= ANA0:
             m = (addr - ANA0) >> 2
             value = self.ana[m]
+            if m in self.ana_unknown:
+                care = self._maybe_care(m, 0, value)
+            elif self.settle is not None and m in self.settle["ana"]:
+                care &= ~(self.settle["ana"][m][0] ^ value)
         elif FAIL_CNT0 <= addr < REPAIR0:
             m = (addr - FAIL_CNT0) >> 2
             if self.pending is not None and m in self.pending["macros"]:
@@ -1111,6 +1138,8 @@ class Model:
             raise ModelError("irq_o depends on transparent events the model cannot predict")
         if self.settle is not None and self.regs[IRQ_EN] & EV_FENCE:
             raise ModelError("irq_o depends on a fence that is still arriving")
+        if self.regs[IRQ_EN] & EV_FENCE:
+            self._no_maybe_fence("irq_o")
         return bool(self.event & self.regs[IRQ_EN])
 
     def proposal_word(self, m):
@@ -1135,7 +1164,8 @@ class Model:
             self._tt_untrack(m, traffic)
 
     def _tt_untrack(self, m, traffic=()):
-        """Counts and faulty rows of a swept macro that the model does not follow."""
+        """Counts, faulty rows and analysis of a swept macro that the model does not
+        follow."""
         macro = self.macros[m]
         rows = range(self.tt_lo, self.tt_hi + 1)
         faulty = any(macro.row_faulty(r) for r in rows)
@@ -1148,10 +1178,70 @@ class Model:
         self.tt_unknown[m] |= 0xFFFF
         if faulty:
             self.tt_unknown[m] |= 0xFF << 24
+            if not self.fenced(m):
+                self._tt_maybe_pass(m)
             macro.forget(r for r in rows if macro.row_faulty(r))
 
+    def _tt_maybe_pass(self, m):
+        """A pass over an untracked macro may end at any time. Stuck cells fail
+        whatever the data, so the result of a macro with stuck-at faults only is
+        known, and only its time is not. Any other fault may give any result."""
+        import copy
+        import cmb_bira_model as bm
+        macro = self.macros[m]
+        if macro.rise or macro.fall or macro.couplings or macro.alias:
+            self.ana_unknown[m] = None
+            self.tt_maybe_fence.add(m)
+            return
+        probe = copy.deepcopy(macro)
+        probe.unknown = set()
+        probe.spare_unknown = [False, False]
+        records = []
+        for row in range(self.tt_lo, self.tt_hi + 1):
+            found = probe.tt_word(row)
+            if found:
+                records.append(bm.Rec(len(records), 0, 0, *found))
+        if not records:
+            return
+        fm = bm.FaultMap(m, self.cfg.kind(m), macro.depth, macro.width,
+                         repair=Repair.from_word(macro.repair.word()),
+                         defects=self.defects[m] or bm.Defects())
+        ref = bm.reference(fm, records)
+        lane = bm.lane_of(records)
+        if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
+            ref.verdict, ref.overflow, ref.new_spares = VERDICT_UNREPAIRABLE, True, 0
+        if ref.verdict == VERDICT_UNREPAIRABLE:
+            self.tt_maybe_fence.add(m)
+        state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
+        result = (ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3,
+                  bm.canonical(state))
+        if self.ana_unknown.get(m, result) != result:
+            result = None
+        self.ana_unknown[m] = result
+
+    def _maybe_care(self, m, part, value):
+        alternative = self.ana_unknown[m]
+        if alternative is None:
+            return 0
+        return ones(32) & ~(alternative[part] ^ value)
+
+    def maybe_fenced_macros(self):
+        found = set()
+        for m in self.tt_maybe_fence:
+            stream = self.cfg.stream(m)
+            found |= {h for h in range(self.cfg.num_macros) if self.cfg.stream(h) == stream}
+        return found
+
+    def _no_maybe_fence(self, what):
+        if self.tt_maybe_fence:
+            raise ModelError(f"{what} is read while a transparent verdict may fence macros "
+                             f"{sorted(self.tt_maybe_fence)}")
+
     def tt_pass(self, m, traffic_rows=()):
-        """One pass over TT_LO to TT_HI of a history macro; returns the fail records."""
+        """One pass over TT_LO to TT_HI of a history macro; returns the fail records.
+        A pass with fails is analyzed, and its ANA, PROPOSAL and any fence settle
+        like a run's."""
+        import cmb_bira_model as bm
         if self.fenced(m):
             raise ModelError(f"macro {m} is fenced and gets no transparent pass")
         macro = self.macros[m]
@@ -1169,6 +1259,12 @@ class Model:
         self.event |= EV_TT_PASS
         if fails:
             self.event |= EV_TT_FAIL
+            self._settle_open()
+            self.settle["ana"].setdefault(m, (self.ana[m], self.proposal_word(m)))
+            records = [bm.Rec(i, 0, 0, row, col, multi)
+                       for i, (row, col, multi) in enumerate(fails)]
+            self._allocate(m, records, False, transparent=True)
+            self.ana_unknown.pop(m, None)
         return fails
 
     def tt_sweep_stop(self):
@@ -1186,12 +1282,16 @@ class Model:
     def fenced_macros(self):
         return {m for m in range(self.cfg.num_macros) if self.fenced(m)}
 
-    def unrepairable(self, m):
-        """A new unrepairable verdict fences the macro's stream, or every stream and
-        the tables; the outputs follow within the analyzer's latency."""
+    def _settle_open(self):
         if self.settle is None:
             self.settle = {"fence": self.fence, "mce": self.mce,
-                           "event": self.event & EV_FENCE, "macros": set()}
+                           "event": self.event & EV_FENCE, "macros": set(), "ana": {}}
+
+    def unrepairable(self, m, transparent=False):
+        """A new unrepairable verdict fences the macro's stream, or every stream and
+        the tables; the outputs follow within the analyzer's latency. A pass's own
+        macro stops being passed, so its exact counts stay valid."""
+        self._settle_open()
         before = self.fenced_macros()
         stream = self.cfg.stream(m)
         streams = ALL_STREAMS if stream is None else 1 << stream
@@ -1205,7 +1305,7 @@ class Model:
         self.event |= EV_FENCE
         changed = before ^ self.fenced_macros()
         self.settle["macros"] |= changed
-        self._fences_changed(changed)
+        self._fences_changed(changed, m if transparent else None)
 
     def settled(self):
         self.settle = None
@@ -1214,11 +1314,15 @@ class Model:
         if self.settle is not None:
             raise ModelError(f"{what} while a fence is arriving")
 
-    def _fences_changed(self, macros):
+    def _fences_changed(self, macros, own=None):
         for m in sorted(macros):
             if m in self.engine_busy:
                 raise ModelError(f"the fence of macro {m} changes under engine traffic")
+            if self.fenced(m):
+                self.tt_maybe_fence.discard(m)
             if self.tt_running and m < self.cfg.num_hist:
+                if m == own:
+                    continue
                 if m in self.tt_tracked:
                     raise ModelError(f"the fence of tracked macro {m} changes in a sweep")
                 self._tt_untrack(m)

@@ -43,8 +43,9 @@ APB and from the chip's test-access network over an IEEE 1149.1 TAP.
   history macros and a targeted pass, counts and events.
 - Redundancy analyzer: one lane per concurrently active macro with online
   must-repair and an eight-entry fail store, then allocation of the two spare
-  rows and the spare column with per-cell spare defects. Verdicts and
-  proposed repairs are readable per macro.
+  rows and the spare column with per-cell spare defects, for every March run
+  and every transparent pass that finds a fail. Verdicts and proposed repairs
+  are readable per macro.
 - Fault response: an unrepairable macro fences its stream (a table macro
   fences all streams), raises the sticky machine-check error and pulses the
   job retry of each newly fenced stream. Software can read, set and clear the
@@ -108,8 +109,6 @@ Not yet built (ports present, outputs driven inactive):
   software lock (`CTRL.LOCK` is stored but has no effect).
 - The fault response acts on unrepairable verdicts only, because repairable
   verdicts are not yet applied.
-- The analyzer's transparent lane: transparent fails are counted and raise
-  `TT_FAIL` but are not analyzed.
 - Line and branch coverage, layout (`make pnr`), equivalence of the routed
   netlist.
 
