@@ -196,22 +196,25 @@ Timing
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
 at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
 engine clock and leave the collar 30% of the cycle for its functional path.
-Before layout the design holds 129,598 cells and 33,954 registers, and the
-worst setup slack is +28.2 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
+Before layout the design holds 139,358 cells and 35,561 registers. With the
+wires of the synthesis report, which leaves high fan-out nets unbuffered, the
+worst setup slack is -15.3 ps on ``clk_i`` and +5.8 ns on ``tck_i``. The
+synthesis tool's own layout estimate, which buffers those nets, meets the
+clock with 0.6 ps to spare.
 
 .. table::
 
    ========================= ====================================================== ==========
    unit                      worst path                                             slack (ps)
    ========================= ====================================================== ==========
-   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      28.2
-                             compare and the write enable fan-out)
-   scheduler                 ``u_sched.mem_ready_q`` to the spare-row flops         92.4
-   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   103.0
+   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      -15.3
+                             compare, then the write enable fanned out to a whole
+                             row)
+   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   23.4
                              mux of the register file)
-   March engine              ``u_march.march_mode_q`` to the spare-row flops        202.1
-   repair manager            ``u_repair.remap_q`` to ``mem_hist_wdata_o`` (column   355.6
-                             shift)
+   repair manager            ``fuse_ack_i`` to ``u_repair.load_idx_q``              364.1
+   March engine              ``u_march.state_q`` to the capture                     775.2
+   scheduler                 ``u_sched.start_ok_q`` to ``u_sched.march_run_q``      1049.7
    ========================= ====================================================== ==========
 
 .. table::
@@ -220,15 +223,22 @@ worst setup slack is +28.2 ps on ``clk_i`` and +5.7 ns on ``tck_i``.
    functional path                collar delay slack
    ============================== ============ ========
    history read and write address 40.3 ps      584.6 ps
-   history write data             127.3 ps     497.6 ps
-   history read data              195.3 ps     429.6 ps
-   hash-head read data            180.3 ps     444.6 ps
-   Huffman read data              162.2 ps     462.7 ps
+   history write data             131.8 ps     493.1 ps
+   history read data              176.4 ps     448.5 ps
+   hash-head read data            173.4 ps     451.5 ps
+   Huffman read data              174.3 ps     450.6 ps
    ============================== ============ ========
 
-The APB request is registered in the setup phase so that the decode and the
-read mux start from flops. A transfer whose setup phase falls in reset is
-taken in its first access cycle and gets a second wait state. The spare-row
-write enables fan out to 65 or 73 flops per row. Synthesis leaves that net
-unbuffered for the layout, so the path is to be checked again after
-placement. The layout has not been run.
+Two paths were pipelined after the first runs. The APB request is registered
+in the setup phase so that the decode and the read mux start from flops (a
+transfer whose setup phase falls in reset is taken in its first access cycle
+and gets a second wait state), and the row range of a software run is
+registered so that the START check does not wait for the depth search. The
+analyzer's allocation registers the picked rows before it places them, so a
+result is written six cycles after its lane enters the allocator.
+
+The spare-row write path is the one that misses. Its fix, when the layout
+confirms the miss, is to register the spare-row write and forward the
+pending word to a read of the same row. That changes when a stuck cell of a
+spare row is seen by a read in the cycle after a write, so it waits for the
+reference model to follow. The layout has not been run.

@@ -32,7 +32,7 @@ module cmb_bira #(
   localparam int unsigned NUM_LANES = RUN_LANES + 1;
   localparam int unsigned STORE = CFG.fail_store;
   localparam int unsigned ROW_BITS = addr_width(max_depth(CFG));
-  localparam int unsigned ALLOC_LAT = 4;
+  localparam int unsigned ALLOC_LAT = 6;
   localparam int unsigned STEP_LAST = RUN_LANES + ALLOC_LAT - 1;
   localparam int unsigned STEP_W = $clog2(STEP_LAST + 1);
 

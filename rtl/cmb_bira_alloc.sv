@@ -410,64 +410,130 @@ module cmb_bira_alloc #(
       end
     end
     need_count_d = count_sat(need_d);
-    if (need_count_d == 2'd2 && second_row < first_row) begin
-      low_row  = second_row;
-      high_row = first_row;
+  end
+
+  // stage e: picked rows registered, then ordered and placed
+  logic              valid_e;
+  snap_t             snap_e;
+  logic              found_e;
+  logic              new_col_e;
+  logic  [COL_W-1:0] col_e;
+  logic  [      1:0] cost_e;
+  logic  [      1:0] move_e;
+  logic  [      1:0] free_e;
+  row_t              first_e;
+  row_t              second_e;
+  logic  [      1:0] need_count_e;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_e <= 1'b0;
     end else begin
-      low_row  = first_row;
-      high_row = second_row;
+      valid_e <= valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_d) begin
+      snap_e       <= snap_d;
+      found_e      <= found_d;
+      new_col_e    <= new_col_d;
+      col_e        <= col_d;
+      cost_e       <= cost_d;
+      move_e       <= move_d;
+      free_e       <= free_d;
+      first_e      <= first_row;
+      second_e     <= second_row;
+      need_count_e <= need_count_d;
     end
   end
 
   always_comb begin
-    repair = snap_d.remap;
-    if (new_col_d) begin
-      repair.col_valid = 1'b1;
-      repair.col       = col_d;
+    if (need_count_e == 2'd2 && second_e < first_e) begin
+      low_row  = second_e;
+      high_row = first_e;
+    end else begin
+      low_row  = first_e;
+      high_row = second_e;
     end
-    if (move_d[0]) begin
+  end
+
+  always_comb begin
+    repair = snap_e.remap;
+    if (new_col_e) begin
+      repair.col_valid = 1'b1;
+      repair.col       = col_e;
+    end
+    if (move_e[0]) begin
       repair.row0_valid = 1'b0;
       repair.row1_valid = 1'b1;
-      repair.row1       = snap_d.remap.row0;
+      repair.row1       = snap_e.remap.row0;
     end
-    if (move_d[1]) begin
+    if (move_e[1]) begin
       repair.row1_valid = 1'b0;
       repair.row0_valid = 1'b1;
-      repair.row0       = snap_d.remap.row1;
+      repair.row0       = snap_e.remap.row1;
     end
-    if (free_d[0] && need_count_d != 2'd0) begin
+    if (free_e[0] && need_count_e != 2'd0) begin
       repair.row0_valid = 1'b1;
       repair.row0       = low_row;
     end
-    if (free_d[1] && need_count_d != 2'd0) begin
-      if (!free_d[0]) begin
+    if (free_e[1] && need_count_e != 2'd0) begin
+      if (!free_e[0]) begin
         repair.row1_valid = 1'b1;
         repair.row1       = low_row;
-      end else if (need_count_d == 2'd2) begin
+      end else if (need_count_e == 2'd2) begin
         repair.row1_valid = 1'b1;
         repair.row1       = high_row;
       end
     end
   end
 
+  cmb_ana_t   ana_d;
+  cmb_remap_t proposal_d;
+
   always_comb begin
-    ana_o      = '0;
-    proposal_o = snap_d.remap;
-    if (!snap_d.fail) begin
-      ana_o.verdict = VERDICT_CLEAN;
-    end else if (!found_d) begin
-      ana_o.verdict  = VERDICT_UNREPAIRABLE;
-      ana_o.overflow = snap_d.overflow;
+    ana_d      = '0;
+    proposal_d = snap_e.remap;
+    if (!snap_e.fail) begin
+      ana_d.verdict = VERDICT_CLEAN;
+    end else if (!found_e) begin
+      ana_d.verdict  = VERDICT_UNREPAIRABLE;
+      ana_d.overflow = snap_e.overflow;
     end else begin
-      ana_o.verdict    = VERDICT_REPAIR;
-      ana_o.new_spares = cost_d;
-      proposal_o       = repair;
+      ana_d.verdict    = VERDICT_REPAIR;
+      ana_d.new_spares = cost_e;
+      proposal_d       = repair;
     end
   end
 
-  assign valid_o  = valid_d;
-  assign macro_o  = snap_d.macro;
-  assign defect_o = snap_d.defect;
+  // stage f: registered result, so the row pick does not reach the result registers
+  logic       valid_f;
+  snap_t      snap_f;
+  cmb_ana_t   ana_f;
+  cmb_remap_t proposal_f;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_f <= 1'b0;
+    end else begin
+      valid_f <= valid_e;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_e) begin
+      snap_f     <= snap_e;
+      ana_f      <= ana_d;
+      proposal_f <= proposal_d;
+    end
+  end
+
+  assign valid_o    = valid_f;
+  assign macro_o    = snap_f.macro;
+  assign defect_o   = snap_f.defect;
+  assign ana_o      = ana_f;
+  assign proposal_o = proposal_f;
 
 `ifndef SYNTHESIS
   // the checkers read only part of the snapshot
@@ -525,11 +591,11 @@ module cmb_bira_alloc #(
   endclocking
 
   a_repair_covers :
-  assert property (valid_o && ana_o.verdict == VERDICT_REPAIR |-> covers(snap_d, proposal_o));
+  assert property (valid_o && ana_o.verdict == VERDICT_REPAIR |-> covers(snap_f, proposal_o));
 
   a_repair_count :
   assert property (valid_o && ana_o.verdict == VERDICT_REPAIR |-> spares_added(
-      snap_d, proposal_o
+      snap_f, proposal_o
   ) == 32'(ana_o.new_spares));
 
   a_overflow_unrepairable :

@@ -215,6 +215,22 @@ module cmb_regs #(
     eff_hi = ({1'b0, addr_hi_q} < span_last) ? addr_hi_q : span_last[ROW_W-1:0];
   end
 
+  // The row range of a software run is registered so that the START check does not sit behind
+  // the depth search. Its inputs are registers that a START can follow two cycles later at the
+  // earliest.
+  logic [ROW_W-1:0] eff_hi_q;
+  logic             range_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eff_hi_q    <= '0;
+      range_bad_q <= 1'b1;
+    end else begin
+      eff_hi_q    <= eff_hi;
+      range_bad_q <= addr_lo_q > eff_hi;
+    end
+  end
+
   // macros named by a mask write
   logic [COUNT_W-1:0] mask_count;
 
@@ -248,7 +264,7 @@ module cmb_regs #(
         writable = 1'b1;
         read_word[CTRL_LOCK] = lock_q;
         rule_refuse = acc_wdata[CTRL_START] &
-            (run_active | post_active | ~hw_i.start_ok | ~|mask_q | (addr_lo_q > eff_hi));
+            (run_active | post_active | ~hw_i.start_ok | ~|mask_q | range_bad_q);
       end
       IDX_RUN_CFG: begin
         writable = 1'b1;
@@ -561,7 +577,7 @@ module cmb_regs #(
     sw_o.run.phys = run_cfg_q[CFG_PHYS];
     sw_o.run.software = 1'b1;
     sw_o.run.addr_lo = addr_lo_q;
-    sw_o.run.addr_hi = eff_hi;
+    sw_o.run.addr_hi = eff_hi_q;
     sw_o.run.skip = skip_q;
     sw_o.cmp_mask = cmp_mask_q;
     sw_o.abort_run = abort_q;

@@ -88,9 +88,9 @@ testbench in the simulator of record and in Verilator.
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 99.8% (1,995 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +28.2 ps (spare-row write enable of a hash-head collar) | `make synth` |
-| functional path through a collar, worst | 625 ps | 195 ps (history read data) | `make synth` |
-| cells, registers | not set | 129,598 cells, 33,954 registers | `make synth` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | -15.3 ps (spare-row write enable of a hash-head collar, unbuffered); the layout estimate meets it with 0.6 ps | `make synth` |
+| functional path through a collar, worst | 625 ps | 176 ps (history read data) | `make synth` |
+| cells, registers | not set | 139,358 cells, 35,561 registers | `make synth` |
 
 The five disagreements of the analyzer are maps that need a new column entry
 at a spare row's recorded bad column where no fail lies. The allocation
@@ -114,16 +114,19 @@ Not yet built (ports present, outputs driven inactive):
 
 Checks and limits:
 
-- `make synth` meets 480 MHz before layout with 28.2 ps to spare. The layout
-  has not been run, and the design (129,000 cells) is above the size at which
-  the layout is to be taken at reduced sizes or unit by unit.
+- `make synth` misses 480 MHz before layout by 15.3 ps on the spare-row write
+  enables of the collars, a net that fans out to a whole row of flops and is
+  left unbuffered in the report (the synthesis layout estimate meets it). Two
+  rounds of pipelining (APB decode, START range check, analyzer allocation)
+  closed the other paths; the best figure of an earlier run was +28.2 ps. The
+  planned fix registers the spare-row write. The layout has not been run, and
+  the design (139,000 cells) is above the size at which the layout is to be
+  taken at reduced sizes or unit by unit.
 - The bridge's liveness proof takes 14 minutes (`make formal`), over the five
   minutes aimed at for one proof. The bridge proofs assume resets at least
   three clock edges long and eight quiet edges between them.
 - The analyzer disagrees with the exhaustive solver on 5 of 2,000 maps (see
   above), inside the 98% requirement.
-- The spare-row write enable of the collars has the least slack before
-  layout and fans out to a whole row of flops.
 - An engine-domain reset between the complement write and the restore of a
   transparent word leaves that word complemented (stated in the
   specification).
