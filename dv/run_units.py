@@ -21,6 +21,7 @@ UNITS = [
     ("access", "dv/tb/tb_access.f", "tb", r"tb_access: \d+ passed, 0 failed", [[]], [1]),
     ("bira", "dv/tb/tb_bira.f", "tb", r"tb_bira: PASS", [[]], [1]),
     ("tt", "dv/tb/tb_tt.f", "tb", r"tb_tt: all checks passed", [[]], [1, 2]),
+    ("tt_formal", "dv/formal/tt/tb_tt_formal.f", "tb_tt_formal", r"tb_tt_formal: PASS", [[]], [1]),
     ("fault", "dv/tb/tb_fault.f", "tb", r"tb_fault: PASS", [[], ["CMB_SMALL"]], [1, 2]),
 ]
 

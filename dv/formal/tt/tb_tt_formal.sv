@@ -154,6 +154,8 @@ module tb_tt_formal;
     end
   end
 
+  int unsigned empty_lanes = 0;
+
   initial begin
     wait (&lane_done);
     repeat (2) @(negedge clk);
@@ -163,8 +165,10 @@ module tb_tt_formal;
           lane, words[lane], hold_reads[lane]);
       if (words[lane] == 0 || hold_reads[lane] == 0) begin
         $error("tb_tt_formal: lane %0d saw no word or no hold window read", lane);
+        empty_lanes++;
       end
     end
+    if (empty_lanes == 0) $display("tb_tt_formal: PASS");
     $finish;
   end
 
