@@ -86,6 +86,7 @@ module cmb_collar_1p #(
       .WIDTH(WIDTH)
   ) u_spare (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (spare_we),
       .sel_i  (spare_sel),
       .wdata_i(mem_wdata),

@@ -286,8 +286,8 @@ module cmb_collar_core #(
   assign rd_spare_idx = test_phys ? op_q.spare_idx : !rd_hit0;
 
   logic                 use_spare_q;
+  logic                 spare_idx_q;
   logic                 eng_zero_q;
-  logic    [   WIDTH:0] spare_data_q;
   logic                 test_rd_q;
   logic                 test_phys_q;
   cmb_bg_e              test_bg_q;
@@ -313,9 +313,8 @@ module cmb_collar_core #(
     end
   end
 
-  // spare data is taken at issue so that a write in the same cycle reads old
   always_ff @(posedge clk_i) begin
-    spare_data_q     <= spare_rows_i[rd_spare_idx];
+    spare_idx_q      <= rd_spare_idx;
     test_phys_q      <= op_q.phys;
     test_bg_q        <= op_q.bg;
     test_pol_q       <= op_q.pol;
@@ -327,7 +326,10 @@ module cmb_collar_core #(
   end
 
   // read return
-  assign rd_physical = use_spare_q ? spare_data_q : mem_rdata_i;
+  // the spare row is selected in the return cycle, when every write issued
+  // before the read has landed and one issued with it has not, and a cell
+  // forced in the row reads as forced
+  assign rd_physical = use_spare_q ? spare_rows_i[spare_idx_q] : mem_rdata_i;
   assign eng_rdata_o = hold_hit ? hold_data : (eng_zero_q ? '0 : rd_logical);
 
   // dropped engine accesses

@@ -15,6 +15,7 @@ module tb_collar_bench #(
   localparam int unsigned PW = WIDTH + 1;
   localparam int unsigned RING = 16;
   localparam int unsigned MARCH_ROWS = 32;
+  localparam int unsigned STUCK_COL = WIDTH / 2;
 
   typedef logic [PW-1:0] pword_t;
   typedef logic [WIDTH-1:0] lword_t;
@@ -255,6 +256,9 @@ module tb_collar_bench #(
   bit                             stuck_on             [    2];
   int                             stuck_bit            [    2];
   logic                           stuck_value          [    2];
+  bit                             spare_written        [    2];
+  bit                             spare_written_prev   [    2];
+  cmb_remap_t                     remap_prev;
 
   int                             cyc;
   cmb_op_t                        op_prev;
@@ -292,6 +296,12 @@ module tb_collar_bench #(
   int                             cov_clr;
   int                             cov_stuck_fail;
   int                             cov_reset_mid;
+  int                             cov_next_eng;
+  int                             cov_next_transp;
+  int                             cov_next_march;
+  int                             cov_next_phys;
+  int                             cov_next_stuck;
+  int                             cov_remap_pending;
 
   // independent reference calculations
 
@@ -364,6 +374,7 @@ module tb_collar_bench #(
       ref_spare[k][stuck_bit[k]] = stuck_value[k];
     end
     spare_known[k] = 1'b1;
+    spare_written[k] = 1'b1;
   endtask
 
   task automatic write_logical(int row, lword_t word);
@@ -440,10 +451,21 @@ module tb_collar_bench #(
         if (!spare_known[k]) $error("tb: physical read of unwritten spare row %0d", k);
         word = ref_spare[k];
         cov_spare_rd++;
+        if (spare_written_prev[k]) begin
+          cov_next_phys++;
+          if (stuck_on[k]) cov_next_stuck++;
+        end
       end
     end else begin
       if (!view_known(row)) $error("tb: logical read of unwritten spare row, row %0d", row);
-      if (spare_of(row, remap) >= 0) cov_log_spare_rd++;
+      k = spare_of(row, remap);
+      if (k >= 0) begin
+        cov_log_spare_rd++;
+        if (spare_written_prev[k]) begin
+          cov_next_march++;
+          if (stuck_on[k]) cov_next_stuck++;
+        end
+      end
       word = {1'b0, view(row)};
     end
     expected = word_of(o.bg, o.pol, row);
@@ -495,6 +517,14 @@ module tb_collar_bench #(
     int row;
     eng = owns(mode);
     slot = (cyc + 1) % RING;
+    for (int s = 0; s < 2; s++) begin
+      spare_written_prev[s] = spare_written[s];
+      spare_written[s] = 1'b0;
+    end
+    if (remap != remap_prev && (spare_written_prev[0] || spare_written_prev[1])) begin
+      cov_remap_pending++;
+    end
+    remap_prev = remap;
     rd_kind[slot] = RD_NONE;
     proto_ring[slot] = 1'b0;
     test_valid = !eng && op_prev.valid && in_range(op_prev);
@@ -504,7 +534,14 @@ module tb_collar_bench #(
       if (eng_re) begin
         row = int'(eng_raddr);
         cov_func_rd++;
-        if (spare_of(row, remap) >= 0) cov_remap_rd++;
+        if (spare_of(row, remap) >= 0) begin
+          cov_remap_rd++;
+          if (spare_written_prev[spare_of(row, remap)]) begin
+            if (mode == MODE_TRANSP) cov_next_transp++;
+            else cov_next_eng++;
+            if (stuck_on[spare_of(row, remap)]) cov_next_stuck++;
+          end
+        end
         if (remap.col_valid) cov_col[int'(remap.col)]++;
         else cov_col[PW]++;
         if (eng_we && eng_waddr == eng_raddr) begin
@@ -576,6 +613,10 @@ module tb_collar_bench #(
       proto_ring[i] = 1'b0;
     end
     op_prev  = '0;
+    for (int s = 0; s < 2; s++) begin
+      spare_written[s] = 1'b0;
+      spare_written_prev[s] = 1'b0;
+    end
     exp_cap  = '0;
     exp_cnt  = 0;
     exp_flag = 1'b0;
@@ -903,6 +944,194 @@ module tb_collar_bench #(
     idle(2);
   endtask
 
+  // one engine cycle; a one-port macro takes either the read or the write
+  task automatic eng_cycle(bit re, int raddr, bit we, int waddr);
+    idle_inputs();
+    nx_eng_re    = re;
+    nx_eng_raddr = AW'(raddr);
+    nx_eng_we    = we;
+    nx_eng_waddr = AW'(waddr);
+    nx_eng_wdata = lword_t'(random_word());
+    if (ONE_PORT && re && we) $error("tb: read and write in one cycle on a one-port collar");
+    step();
+  endtask
+
+  task automatic eng_write_bit(int row, int bit_index, logic value);
+    idle_inputs();
+    nx_eng_we    = 1'b1;
+    nx_eng_waddr = AW'(row);
+    nx_eng_wdata = lword_t'(random_word());
+    nx_eng_wdata[bit_index] = value;
+    step();
+  endtask
+
+  task automatic test_op(bit write, bit phys, int row, cmb_bg_e bg, logic pol);
+    idle_inputs();
+    nx_op = make_op(write, phys, row, bg, pol);
+    step();
+  endtask
+
+  // random engine traffic on the two remapped rows, every cycle
+  task automatic spare_traffic(int rows[2], int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      if (ONE_PORT) begin
+        if (chance(50)) eng_cycle(1'b1, rows[$urandom_range(1)], 1'b0, 0);
+        else eng_cycle(1'b0, 0, 1'b1, rows[$urandom_range(1)]);
+      end else begin
+        eng_cycle(chance(80), rows[$urandom_range(1)], chance(80), rows[$urandom_range(1)]);
+      end
+    end
+  endtask
+
+  // spare row reads in the cycle after a write of the same spare row
+  task automatic spare_next_cycle_test();
+    int         rows     [2];
+    cmb_remap_t map;
+    cmb_remap_t swapped;
+    logic       stuck_level;
+
+    rows[0] = DEPTH - 2;
+    rows[1] = 1;
+    map = '0;
+    map.row0_valid = 1'b1;
+    map.row0 = FUSE_ROW_W'(rows[0]);
+    map.row1_valid = 1'b1;
+    map.row1 = FUSE_ROW_W'(rows[1]);
+    map.col_valid = 1'b1;
+    map.col = COL_W'($urandom_range(WIDTH));
+    idle_inputs();
+    nx_mode  = MODE_FUNC;
+    nx_remap = map;
+    idle(2);
+
+    // write, then read in the next cycle
+    for (int k = 0; k < 2; k++) begin
+      eng_cycle(1'b0, 0, 1'b1, rows[k]);
+      eng_cycle(1'b1, rows[k], 1'b0, 0);
+    end
+    eng_cycle(1'b0, 0, 1'b1, rows[0]);
+    eng_cycle(1'b0, 0, 1'b1, rows[1]);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+    eng_cycle(1'b1, rows[1], 1'b0, 0);
+    eng_cycle(1'b0, 0, 1'b1, rows[0]);
+    eng_cycle(1'b0, 0, 1'b1, rows[0]);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+
+    // read and write of one row in one cycle return the old data
+    if (!ONE_PORT) begin
+      for (int k = 0; k < 2; k++) begin
+        eng_cycle(1'b1, rows[k], 1'b1, rows[k]);
+        eng_cycle(1'b1, rows[k], 1'b1, rows[k]);
+        eng_cycle(1'b1, rows[k], 1'b0, 0);
+        eng_cycle(1'b1, rows[k], 1'b1, rows[1-k]);
+        eng_cycle(1'b1, rows[1-k], 1'b0, 0);
+      end
+    end
+    spare_traffic(rows, 24);
+
+    // the same in transparent mode
+    idle_inputs();
+    nx_mode = MODE_TRANSP;
+    idle(1);
+    spare_traffic(rows, 24);
+
+    // a remap change while a write is pending: the write stays in its spare row
+    idle_inputs();
+    nx_mode = MODE_FUNC;
+    idle(1);
+    eng_cycle(1'b0, 0, 1'b1, rows[0]);
+    nx_remap = map;
+    nx_remap.row0_valid = 1'b0;
+    idle(2);
+    nx_remap = map;
+    idle(1);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+    swapped = map;
+    swapped.row0 = map.row1;
+    swapped.row1 = map.row0;
+    eng_cycle(1'b0, 0, 1'b1, rows[1]);
+    nx_remap = swapped;
+    idle(1);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+    eng_cycle(1'b1, rows[1], 1'b0, 0);
+    eng_cycle(1'b0, 0, 1'b1, rows[0]);
+    nx_remap = map;
+    eng_cycle(1'b1, rows[1], 1'b0, 0);
+    eng_cycle(1'b1, rows[0], 1'b0, 0);
+    nx_remap = map;
+    idle(2);
+
+    // March (w, r) in logical space, over the remapped rows and their neighbours
+    nx_mode = MODE_MARCH;
+    idle(2);
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int k = 0; k < 2; k++) begin
+        test_op(1'b1, 1'b0, rows[k], BG_SOLID, !1'(pol));
+        test_op(1'b1, 1'b0, rows[k], BG_SOLID, 1'(pol));
+        test_op(1'b0, 1'b0, rows[k], BG_SOLID, 1'(pol));
+      end
+      for (int r = 0; r < 4; r++) begin
+        test_op(1'b1, 1'b0, r, BG_CHECKER, 1'(pol));
+        test_op(1'b0, 1'b0, r, BG_CHECKER, 1'(pol));
+      end
+      for (int r = DEPTH - 4; r < DEPTH; r++) begin
+        test_op(1'b1, 1'b0, r, BG_ROW, !1'(pol));
+        test_op(1'b0, 1'b0, r, BG_ROW, !1'(pol));
+      end
+    end
+
+    // March (w, r) on the spare rows in physical space
+    for (int pol = 0; pol < 2; pol++) begin
+      for (int r = DEPTH; r < DEPTH + 2; r++) begin
+        test_op(1'b1, 1'b1, r, BG_COL, !1'(pol));
+        test_op(1'b1, 1'b1, r, BG_COL, 1'(pol));
+        test_op(1'b0, 1'b1, r, BG_COL, 1'(pol));
+      end
+      test_op(1'b1, 1'b1, DEPTH, BG_CHECKER, 1'(pol));
+      test_op(1'b1, 1'b1, DEPTH + 1, BG_CHECKER, 1'(pol));
+      test_op(1'b0, 1'b1, DEPTH, BG_CHECKER, 1'(pol));
+      test_op(1'b0, 1'b1, DEPTH + 1, BG_CHECKER, 1'(pol));
+    end
+    idle(8);
+
+    // a stuck cell of spare row 0, seen by a read in the cycle after a write
+    // that stores the other value there
+    stuck_level = 1'($urandom);
+    nx_remap = map;
+    nx_remap.col_valid = 1'b0;
+    idle(2);
+    stuck_on[0]    = 1'b1;
+    stuck_bit[0]   = STUCK_COL;
+    stuck_value[0] = stuck_level;
+    if (stuck_level) force g_dut.dut.u_spare.rows_q[0][STUCK_COL] = 1'b1;
+    else force g_dut.dut.u_spare.rows_q[0][STUCK_COL] = 1'b0;
+    ref_spare[0][STUCK_COL] = stuck_level;
+    nx_mode = MODE_FUNC;
+    idle(1);
+    for (int i = 0; i < 3; i++) begin
+      eng_write_bit(rows[0], STUCK_COL, !stuck_level);
+      eng_cycle(1'b1, rows[0], 1'b0, 0);
+    end
+    if (!ONE_PORT) begin
+      eng_write_bit(rows[0], STUCK_COL, !stuck_level);
+      eng_cycle(1'b1, rows[0], 1'b1, rows[0]);
+      eng_cycle(1'b1, rows[0], 1'b0, 0);
+    end
+    nx_mode = MODE_MARCH;
+    idle(2);
+    for (int pol = 0; pol < 2; pol++) begin
+      test_op(1'b1, 1'b0, rows[0], BG_SOLID, 1'(pol));
+      test_op(1'b0, 1'b0, rows[0], BG_SOLID, 1'(pol));
+      test_op(1'b1, 1'b1, DEPTH, BG_SOLID, 1'(pol));
+      test_op(1'b0, 1'b1, DEPTH, BG_SOLID, 1'(pol));
+    end
+    idle(8);
+    release g_dut.dut.u_spare.rows_q[0][STUCK_COL];
+    stuck_on[0] = 1'b0;
+    idle(2);
+  endtask
+
   // more than 255 failing reads, then a clear
   task automatic saturation_test();
     idle_inputs();
@@ -1043,6 +1272,7 @@ module tb_collar_bench #(
     idle(2);
 
     stuck_spare_test();
+    spare_next_cycle_test();
     capture_test();
     saturation_test();
 
@@ -1129,6 +1359,12 @@ module tb_collar_bench #(
       if (cov_clr == 0) missing = {missing, " clear"};
       if (cov_stuck_fail == 0) missing = {missing, " stuck_spare"};
       if (cov_reset_mid == 0) missing = {missing, " reset"};
+      if (cov_next_eng == 0) missing = {missing, " next_cycle_engine"};
+      if (cov_next_transp == 0) missing = {missing, " next_cycle_transparent"};
+      if (cov_next_march == 0) missing = {missing, " next_cycle_march"};
+      if (cov_next_phys == 0) missing = {missing, " next_cycle_physical"};
+      if (cov_next_stuck == 0) missing = {missing, " next_cycle_stuck"};
+      if (cov_remap_pending == 0) missing = {missing, " remap_pending_write"};
       if (missing != "") fail({"not covered:", missing});
     end
     $display(
