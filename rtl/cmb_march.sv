@@ -133,10 +133,10 @@ module cmb_march #(
       builtin_q   <= run_i.builtin || !run_i.software;
       stop_mode_q <= run_i.stop_on_fail && run_i.software;
       skip_q      <= run_i.skip;
-      phys_q      <= run_i.phys && run_i.software;
-      lo_q        <= run_i.software ? run_i.addr_lo : '0;
-      hi_limit_q  <= run_i.software ? run_i.addr_hi : '1;
-      cmp_mask_q  <= run_i.software ? cmp_mask_i : '0;
+      phys_q      <= run_i.phys;
+      lo_q        <= run_i.addr_lo;
+      hi_limit_q  <= run_i.addr_hi;
+      cmp_mask_q  <= cmp_mask_i;
     end
   end
 

@@ -234,7 +234,7 @@ module tb;
     cmb_elem_t elems[$];
     int span = 0;
     logic use_march_c = !req.software || req.builtin;
-    logic phys = req.software && req.phys;
+    logic phys = req.phys;
     exp_ops.delete();
     for (int e = 0; e < 16; e++) begin
       elems.push_back(use_march_c ? march_c[e] : tb_prog[e]);
@@ -244,8 +244,8 @@ module tb;
       if (req.mask[m] && depth_of(m) > span) span = depth_of(m);
     end
     if (span > 0 && phys) span += 2;
-    exp_lo = req.software ? int'(req.addr_lo) : 0;
-    exp_hi = req.software ? int'(req.addr_hi) : 4095;
+    exp_lo = int'(req.addr_lo);
+    exp_hi = int'(req.addr_hi);
     if (exp_hi > span - 1) exp_hi = span - 1;
     for (int e = 0; e < elems.size(); e++) begin
       for (int i = 0; i <= exp_hi - exp_lo; i++) begin
@@ -502,7 +502,7 @@ module tb;
   // abort_at and restart_at count cycles after the start, and a negative value leaves them out
   task automatic do_run(cmb_run_req_t req, logic [MAX_PWIDTH-1:0] cmask, int abort_at = -1,
                         int restart_at = -1);
-    logic [MAX_PWIDTH-1:0] used_cmask = req.software ? cmask : '0;
+    logic [MAX_PWIDTH-1:0] used_cmask = cmask;
     logic [NM-1:0] mask = req.mask[NM-1:0];
     int count_before = done_count;
     int abort_cycle = -1;
