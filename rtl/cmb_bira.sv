@@ -11,6 +11,7 @@ module cmb_bira #(
     input logic run_done_i,
     input logic run_aborted_i,
     input cmb_pkg::cmb_remap_t [NM-1:0] remap_i,
+    input cmb_pkg::cmb_remap_t [NM-1:0] pend_i,
     input logic defect_we_i,
     input logic [cmb_pkg::MACRO_IDX_W-1:0] defect_macro_i,
     input cmb_pkg::cmb_defect_t defect_i,
@@ -21,6 +22,8 @@ module cmb_bira #(
     output cmb_pkg::cmb_defect_t [NM-1:0] defect_o,
     output logic busy_o,
     output cmb_pkg::cmb_ana_t [NM-1:0] ana_o,
+    output logic [NM-1:0] ana_we_o,
+    output logic [NM-1:0] ana_seeded_o,
     output cmb_pkg::cmb_remap_t [NM-1:0] proposal_o
 );
 
@@ -69,6 +72,13 @@ module cmb_bira #(
 
   cmb_fail_rec_t [NUM_LANES-1:0] rec_sel;
   cmb_remap_t [NUM_LANES-1:0] remap_sel;
+  cmb_remap_t [NUM_LANES-1:0] pend_sel;
+  logic bind_load_q;
+  logic tt_load_q;
+  logic [NUM_LANES-1:0] lane_load;
+  logic [NUM_LANES-1:0][1:0] load_row_valid;
+  logic [NUM_LANES-1:0][1:0][ROW_BITS-1:0] load_row;
+  logic [NUM_LANES-1:0] lane_seeded_q;
   logic [NUM_LANES-1:0] rec_valid_q;
   logic [NUM_LANES-1:0] rec_multi_q;
   logic [NUM_LANES-1:0][ROW_BITS-1:0] rec_row_q;
@@ -120,7 +130,9 @@ module cmb_bira #(
   logic [1:0] alloc_in_spare_many;
   logic [1:0][COL_W-1:0] alloc_in_spare_col;
   cmb_remap_t alloc_in_remap;
+  logic alloc_in_seeded;
   logic alloc_valid;
+  logic alloc_seeded;
   logic [MACRO_IDX_W-1:0] alloc_macro;
   cmb_ana_t alloc_ana;
   cmb_remap_t alloc_proposal;
@@ -137,6 +149,8 @@ module cmb_bira #(
   cmb_defect_t alloc_defect;
 
   cmb_ana_t [NM-1:0] ana_q;
+  logic [NM-1:0] ana_we_q;
+  logic [NM-1:0] ana_seeded_q;
   cmb_remap_t [NM-1:0] proposal_q;
   cmb_defect_t [NM-1:0] defect_q;
 
@@ -184,9 +198,11 @@ module cmb_bira #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tt_start_q <= 1'b0;
+      tt_load_q  <= 1'b0;
       tt_macro_q <= '0;
     end else begin
       tt_start_q <= tt_pass_start_i;
+      tt_load_q  <= tt_start_q;
       if (tt_pass_start_i) begin
         tt_macro_q <= tt_macro_i;
       end
@@ -217,9 +233,11 @@ module cmb_bira #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bind_pending_q <= 1'b0;
+      bind_load_q    <= 1'b0;
       mask_q         <= '0;
     end else begin
       bind_pending_q <= start;
+      bind_load_q    <= bind_pending_q;
       if (start) begin
         mask_q <= run_mask_i;
       end
@@ -284,14 +302,16 @@ module cmb_bira #(
     end
   end
 
-  // record and repair state of each lane's macro
+  // record, repair state and pending repair of each lane's macro
   always_comb begin
     rec_sel   = '0;
     remap_sel = '0;
+    pend_sel  = '0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       for (int unsigned m = 0; m < NM; m++) begin
         if (bind_q[l][m]) begin
           remap_sel[l] = remap_sel[l] | remap_i[m];
+          pend_sel[l]  = pend_sel[l] | pend_i[m];
           if (l < RUN_LANES) begin
             rec_sel[l] = rec_sel[l] | rec_i[m];
           end
@@ -321,6 +341,43 @@ module cmb_bira #(
     end
   end
 
+  // pending repair as must-repair lines, loaded in the cycle after the binding
+  // Rows are packed from line 0 and a second row equal to the first is left out, as the lane
+  // keeps its lines.
+  always_comb begin
+    for (int unsigned l = 0; l < NUM_LANES; l++) begin
+      lane_load[l]      = (l == TT_LANE) ? tt_load_q : bind_load_q;
+      load_row_valid[l] = '0;
+      load_row[l]       = '0;
+      if (pend_sel[l].row0_valid) begin
+        load_row_valid[l][0] = 1'b1;
+        load_row[l][0]       = ROW_BITS'(pend_sel[l].row0);
+        if (pend_sel[l].row1_valid && pend_sel[l].row1 != pend_sel[l].row0) begin
+          load_row_valid[l][1] = 1'b1;
+          load_row[l][1]       = ROW_BITS'(pend_sel[l].row1);
+        end
+      end else if (pend_sel[l].row1_valid) begin
+        load_row_valid[l][0] = 1'b1;
+        load_row[l][0]       = ROW_BITS'(pend_sel[l].row1);
+      end
+    end
+  end
+
+  // lanes loaded with pending lines
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_seeded_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NUM_LANES; l++) begin
+        if ((l == TT_LANE) ? tt_start_q : start) begin
+          lane_seeded_q[l] <= 1'b0;
+        end else if (lane_load[l]) begin
+          lane_seeded_q[l] <= (|load_row_valid[l]) || pend_sel[l].col_valid;
+        end
+      end
+    end
+  end
+
   // lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     cmb_bira_lane #(
@@ -329,6 +386,11 @@ module cmb_bira #(
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .clear_i          ((l == TT_LANE) ? tt_start_q : start),
+        .load_i           (lane_load[l]),
+        .load_row_valid_i (load_row_valid[l]),
+        .load_row_i       (load_row[l]),
+        .load_col_valid_i (pend_sel[l].col_valid),
+        .load_col_i       (pend_sel[l].col),
         .rec_valid_i      (rec_valid_q[l]),
         .rec_multi_i      (rec_multi_q[l]),
         .rec_row_i        (rec_row_q[l]),
@@ -384,6 +446,7 @@ module cmb_bira #(
     alloc_in_spare_many     = '0;
     alloc_in_spare_col      = '0;
     alloc_in_remap          = '0;
+    alloc_in_seeded         = 1'b0;
     for (int unsigned l = 0; l < NUM_LANES; l++) begin
       if (alloc_sel[l]) begin
         alloc_in_bound          = alloc_in_bound | lane_bound_q[l];
@@ -402,6 +465,7 @@ module cmb_bira #(
         alloc_in_spare_many     = alloc_in_spare_many | lane_spare_many[l];
         alloc_in_spare_col      = alloc_in_spare_col | lane_spare_col[l];
         alloc_in_remap          = alloc_in_remap | lane_remap_q[l];
+        alloc_in_seeded         = alloc_in_seeded | lane_seeded_q[l];
       end
     end
   end
@@ -446,21 +510,27 @@ module cmb_bira #(
       .spare_col_i     (alloc_in_spare_col),
       .remap_i         (alloc_in_remap),
       .defect_i        (alloc_in_defect),
+      .seeded_i        (alloc_in_seeded),
       .valid_o         (alloc_valid),
       .macro_o         (alloc_macro),
       .ana_o           (alloc_ana),
       .proposal_o      (alloc_proposal),
-      .defect_o        (alloc_defect)
+      .defect_o        (alloc_defect),
+      .seeded_o        (alloc_seeded)
   );
 
   // per-macro results and spare defects
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ana_q      <= '0;
-      proposal_q <= '0;
-      defect_q   <= '0;
+      ana_q        <= '0;
+      ana_we_q     <= '0;
+      ana_seeded_q <= '0;
+      proposal_q   <= '0;
+      defect_q     <= '0;
     end else begin
       for (int unsigned m = 0; m < NM; m++) begin
+        ana_we_q[m]     <= alloc_valid && (32'(alloc_macro) == m);
+        ana_seeded_q[m] <= alloc_valid && alloc_seeded && (32'(alloc_macro) == m);
         if (start && run_mask_i[m]) begin
           ana_q[m]      <= '0;
           proposal_q[m] <= '0;
@@ -481,9 +551,11 @@ module cmb_bira #(
     end
   end
 
-  assign ana_o      = ana_q;
-  assign proposal_o = proposal_q;
-  assign defect_o   = defect_q;
+  assign ana_o        = ana_q;
+  assign ana_we_o     = ana_we_q;
+  assign ana_seeded_o = ana_seeded_q;
+  assign proposal_o   = proposal_q;
+  assign defect_o     = defect_q;
 
   // record fields the analysis does not use
   logic unused_rec;
@@ -562,6 +634,17 @@ module cmb_bira #(
 
   a_pass_result :
   assert property (tt_result |-> alloc_valid);
+
+  a_one_write :
+  assert property ($onehot0(ana_we_o));
+
+  a_seeded_with_write :
+  assert property ((ana_seeded_o & ~ana_we_o) == '0);
+
+  for (genvar m = 0; m < NM; m++) begin : g_macro_checks
+    a_write_has_verdict :
+    assert property (ana_we_o[m] |-> ana_o[m].verdict != VERDICT_NONE);
+  end
 
   a_pass_macro_history :
   assert property (tt_pass_start_i |-> 32'(tt_macro_i) < CFG.num_hist);

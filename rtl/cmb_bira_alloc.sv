@@ -23,19 +23,23 @@ module cmb_bira_alloc #(
     input logic [1:0][cmb_pkg::COL_W-1:0] spare_col_i,
     input cmb_pkg::cmb_remap_t remap_i,
     input cmb_pkg::cmb_defect_t defect_i,
+    input logic seeded_i,
     output logic valid_o,
     output logic [cmb_pkg::MACRO_IDX_W-1:0] macro_o,
     output cmb_pkg::cmb_ana_t ana_o,
     output cmb_pkg::cmb_remap_t proposal_o,
-    output cmb_pkg::cmb_defect_t defect_o
+    output cmb_pkg::cmb_defect_t defect_o,
+    output logic seeded_o
 );
 
   import cmb_pkg::*;
 
-  // candidate 0 keeps the column state, then one per stored column and the must-repair column
-  localparam int unsigned NUM_CAND = STORE + 2;
+  // candidate 0 keeps the column state, then one per stored column, the must-repair column and
+  // the bad column of each spare row
+  localparam int unsigned SPARE_CAND = STORE + 2;
+  localparam int unsigned NUM_CAND = STORE + 4;
   localparam int unsigned NUM_ITEMS = STORE + 4;
-  localparam int unsigned KEY_W = 1 + 2 + 1 + COL_W;
+  localparam int unsigned KEY_W = 1 + 2 + 1 + 1 + COL_W;
 
   typedef logic [FUSE_ROW_W-1:0] row_t;
   typedef logic [COL_W-1:0] col_t;
@@ -55,12 +59,14 @@ module cmb_bira_alloc #(
     col_t                           must_col;
     cmb_remap_t                     remap;
     cmb_defect_t                    defect;
+    logic                           seeded;
   } snap_t;
 
   typedef struct packed {
     logic       blocked;
     logic [1:0] cost;
     logic       new_col;
+    logic       spare_col;
     col_t       col;
   } cand_key_t;
 
@@ -116,6 +122,7 @@ module cmb_bira_alloc #(
       snap_a.must_col       <= must_col_i;
       snap_a.remap          <= remap_i;
       snap_a.defect         <= defect_i;
+      snap_a.seeded         <= seeded_i;
       spare_bad_a           <= spare_bad_i;
       spare_many_a          <= spare_many_i;
       spare_col_a           <= spare_col_i;
@@ -174,8 +181,15 @@ module cmb_bira_alloc #(
       cand_en_m[1+e]  = snap_m.entry_valid[e] && !snap_m.remap.col_valid;
       cand_col_m[1+e] = snap_m.entry_col[e];
     end
-    cand_en_m[NUM_CAND-1]  = snap_m.must_col_valid && !snap_m.remap.col_valid;
-    cand_col_m[NUM_CAND-1] = snap_m.must_col;
+    cand_en_m[STORE+1]  = snap_m.must_col_valid && !snap_m.remap.col_valid;
+    cand_col_m[STORE+1] = snap_m.must_col;
+
+    // a spare row bad in one column alone becomes usable with that column as the column entry
+    for (int unsigned k = 0; k < 2; k++) begin
+      cand_en_m[SPARE_CAND+k] = snap_m.defect.row_bad[k] && !snap_m.defect.row_many[k] &&
+          !snap_m.remap.col_valid;
+      cand_col_m[SPARE_CAND+k] = snap_m.defect.row_col[k];
+    end
 
     for (int unsigned c = 0; c < NUM_CAND; c++) begin
       for (int unsigned e = 0; e < STORE; e++) begin
@@ -285,9 +299,10 @@ module cmb_bira_alloc #(
       key_m[c] = '0;
       key_m[c].blocked = !feasible_m[c];
       if (feasible_m[c]) begin
-        key_m[c].cost    = cost_m[c];
-        key_m[c].new_col = c != 0;
-        key_m[c].col     = cand_col_b[c];
+        key_m[c].cost      = cost_m[c];
+        key_m[c].new_col   = c != 0;
+        key_m[c].spare_col = c >= SPARE_CAND;
+        key_m[c].col       = cand_col_b[c];
       end
     end
   end
@@ -317,7 +332,8 @@ module cmb_bira_alloc #(
     end
   end
 
-  // stage d: fewest new spares, then the existing column state, then the lowest column
+  // stage d: fewest new spares, then the existing column state, then the fail columns before the
+  // spare-row columns, then the lowest column
   // all pairs are compared at once, and the earliest of equal keys wins
   logic [NUM_CAND-1:0] best;
   cand_key_t best_key;
@@ -532,6 +548,7 @@ module cmb_bira_alloc #(
   assign valid_o    = valid_f;
   assign macro_o    = snap_f.macro;
   assign defect_o   = snap_f.defect;
+  assign seeded_o   = snap_f.seeded;
   assign ana_o      = ana_f;
   assign proposal_o = proposal_f;
 

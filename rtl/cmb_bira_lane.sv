@@ -6,6 +6,11 @@ module cmb_bira_lane #(
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic load_i,
+    input logic [1:0] load_row_valid_i,
+    input logic [1:0][ROW_BITS-1:0] load_row_i,
+    input logic load_col_valid_i,
+    input logic [cmb_pkg::COL_W-1:0] load_col_i,
     input logic rec_valid_i,
     input logic rec_multi_i,
     input logic [ROW_BITS-1:0] rec_row_i,
@@ -122,6 +127,9 @@ module cmb_bira_lane #(
       must_col_valid_q <= 1'b0;
       spare_bad_q      <= '0;
       spare_many_q     <= '0;
+    end else if (load_i) begin
+      must_row_valid_q <= load_row_valid_i;
+      must_col_valid_q <= load_col_valid_i;
     end else begin
       if (rec_valid_i) begin
         fail_q <= 1'b1;
@@ -170,20 +178,24 @@ module cmb_bira_lane #(
 
   // stored values
   always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      must_row_q <= load_row_i;
+      must_col_q <= load_col_i;
+    end
     for (int unsigned e = 0; e < STORE; e++) begin
       if (add_entry && free_slot[e]) begin
         entry_row_q[e] <= rec_row_i;
         entry_col_q[e] <= rec_col_i;
       end
     end
-    if (add_row) begin
+    if (add_row && !load_i) begin
       if (!must_row_valid_q[0]) begin
         must_row_q[0] <= rec_row_i;
       end else if (!must_row_valid_q[1]) begin
         must_row_q[1] <= rec_row_i;
       end
     end
-    if (add_col && !must_col_valid_q) begin
+    if (add_col && !must_col_valid_q && !load_i) begin
       must_col_q <= rec_col_i;
     end
     for (int unsigned k = 0; k < 2; k++) begin
@@ -216,6 +228,9 @@ module cmb_bira_lane #(
   a_no_record_at_clear :
   assert property (clear_i |-> !rec_valid_i);
 
+  a_no_record_at_load :
+  assert property (load_i |-> !rec_valid_i && !clear_i);
+
   a_one_action :
   assert property ($onehot0({add_row, add_col, add_entry}));
 
@@ -225,8 +240,9 @@ module cmb_bira_lane #(
   a_row_order :
   assert property (must_row_valid_q[1] |-> must_row_valid_q[0]);
 
+  // loaded lines stand without a fail
   a_fail_flag :
-  assert property (entry_valid_q != '0 || must_row_valid_q != '0 || must_col_valid_q |-> fail_q);
+  assert property (entry_valid_q != '0 |-> fail_q);
 
   for (genvar e = 0; e < STORE; e++) begin : g_entry_checks
     for (genvar k = 0; k < 2; k++) begin : g_must

@@ -454,7 +454,9 @@ def fit_rows(fm, lane, col, new_col):
     return cost, make_state(slots, col)
 
 
-def allocate(fm, lane):
+def allocate(fm, lane, records=None):
+    """Allocation as the specification gives it. With the run's records, the
+    spare-row columns tried include the spare-row fails of the run."""
     if not lane.failed:
         return Result(VERDICT_CLEAN, False, 0, copy.copy(fm.repair))
     if lane.overflow:
@@ -464,7 +466,10 @@ def allocate(fm, lane):
         options = [(run.col, False)]
     else:
         residual = {c for _, c in lane.entries} | lane.must_cols
-        options = [(None, False)] + [(c, True) for c in sorted(residual)]
+        d = fm.defects if records is None else defects_after(fm, records)
+        spare = {d.row_col[k] for k in (0, 1) if d.row_bad[k] and not d.row_many[k]}
+        options = ([(None, False)] + [(c, True) for c in sorted(residual)]
+                   + [(c, True) for c in sorted(spare - residual)])
     best = None
     for col, new_col in options:
         found = fit_rows(fm, lane, col, new_col)
@@ -494,7 +499,7 @@ def defects_after(fm, records):
 
 
 def reference(fm, records):
-    result = allocate(fm, lane_of(records))
+    result = allocate(fm, lane_of(records), records)
     result.defects = defects_after(fm, records)
     return result
 

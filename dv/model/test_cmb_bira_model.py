@@ -224,7 +224,7 @@ def test_multi_word_across_bad_column():
 
 def test_free_spare_row_defect_outside_fail_columns():
     # spare row 1 can only serve with column 11 unused, a column with no fail,
-    # which the allocator never tries; the solver finds it
+    # which the allocator tries after the fail columns
     fm = new_map("hist")
     fm.defects.set_spare_row(1, [11])
     fm.spare[1][11] = 1
@@ -233,8 +233,9 @@ def test_free_spare_row_defect_outside_fail_columns():
     for col in range(fm.width + 1):
         fm.stick(1798, col, 0)
     records, ref, sol = analyze(fm)
-    assert ref.verdict == bm.VERDICT_UNREPAIRABLE
     assert sol.cost == 3 and sol.state.word() == make_state((1294, 1798), 11).word()
+    assert ref.verdict == bm.VERDICT_REPAIR and ref.new_spares == 3
+    assert bm.canonical(ref.proposal) == bm.canonical(sol.state)
 
 
 def test_march_matches_transaction_model():

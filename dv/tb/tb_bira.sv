@@ -21,6 +21,9 @@ module tb;
   logic run_done;
   logic run_aborted;
   cmb_remap_t [NM-1:0] remap;
+  cmb_remap_t [NM-1:0] pend;
+  logic [NM-1:0] ana_we;
+  logic [NM-1:0] ana_seeded;
   logic defect_we;
   logic [MACRO_IDX_W-1:0] defect_macro;
   cmb_defect_t defect_in;
@@ -45,6 +48,7 @@ module tb;
       .run_done_i     (run_done),
       .run_aborted_i  (run_aborted),
       .remap_i        (remap),
+      .pend_i         (pend),
       .defect_we_i    (defect_we),
       .defect_macro_i (defect_macro),
       .defect_i       (defect_in),
@@ -55,6 +59,8 @@ module tb;
       .defect_o       (defect_out),
       .busy_o         (busy),
       .ana_o          (ana),
+      .ana_we_o       (ana_we),
+      .ana_seeded_o   (ana_seeded),
       .proposal_o     (proposal)
   );
 
@@ -63,6 +69,50 @@ module tb;
 
   int errors = 0;
   int unsigned checks = 0;
+
+  // result writes: every word shown must come with its write strobe, in its first cycle
+  int unsigned writes[NM];
+  cmb_ana_t ana_last[NM];
+  bit seeded_seen[NM];
+
+  always @(negedge clk) begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      if (rst_n && ana_we[m]) begin
+        writes[m]++;
+        seeded_seen[m] = ana_seeded[m];
+        if (ana[m].verdict == VERDICT_NONE) begin
+          $error("macro %0d written without a verdict", m);
+          errors++;
+        end
+      end
+      if (rst_n && ana_seeded[m] && !ana_we[m]) begin
+        $error("macro %0d seeded flag without a write", m);
+        errors++;
+      end
+      if (rst_n && !ana_we[m] && ana[m] != ana_last[m] && ana[m].verdict != VERDICT_NONE) begin
+        $error("macro %0d result %b shown without a write", m, ana[m]);
+        errors++;
+      end
+      ana_last[m] = ana[m];
+    end
+  end
+
+  task automatic clear_writes();
+    for (int unsigned m = 0; m < NM; m++) writes[m] = 0;
+  endtask
+
+  // the write of the last lane is counted at the negedge the caller stands on
+  task automatic expect_writes(string name, logic [NM-1:0] macros);
+    #1;
+    checks++;
+    for (int unsigned m = 0; m < NM; m++) begin
+      if (writes[m] != (macros[m] ? 1 : 0)) begin
+        $error("%s: macro %0d written %0d times, expected %0d", name, m, writes[m], macros[m]);
+        errors++;
+      end
+    end
+    clear_writes();
+  endtask
 
   // the two macros most cases use, and the last one for lane binding
   localparam int unsigned MA = 0;
@@ -232,6 +282,16 @@ module tb;
     end
   endtask
 
+  // the seeded flag of the last write of a macro, which may be counted at this negedge
+  task automatic expect_seeded(string name, int unsigned m, bit want);
+    #1;
+    checks++;
+    if (seeded_seen[m] !== want) begin
+      $error("%s: macro %0d written with seeded %b, expected %b", name, m, seeded_seen[m], want);
+      errors++;
+    end
+  endtask
+
   task automatic expect_defect(string name, int unsigned m, cmb_defect_t want);
     checks++;
     if (defect_out[m] !== want) begin
@@ -265,8 +325,9 @@ module tb;
     logic             multi;
   } cell_t;
 
-  task automatic best_repair(input cell_t cells[$], input int unsigned width, output cmb_ana_t want,
-                             output cmb_remap_t want_prop);
+  // a pending repair forces its rows and its column
+  task automatic best_repair(input cell_t cells[$], input int unsigned width, input cmb_remap_t held,
+                             output cmb_ana_t want, output cmb_remap_t want_prop);
     int unsigned best_cost;
     int unsigned best_col;
     bit found;
@@ -285,9 +346,14 @@ module tb;
         bit used;
         if (pass == 0 && u != width) continue;
         if (pass == 1 && u == width) continue;
-        used = (pass == 0);
+        if (held.col_valid && 32'(held.col) != u) continue;
+        used = (pass == 0) || held.col_valid;
         foreach (cells[i]) if (32'(cells[i].col) == u) used = 1'b1;
         if (!used) continue;
+        if (held.row0_valid) rows.push_back(32'(held.row0));
+        if (held.row1_valid && !(held.row0_valid && held.row0 == held.row1)) begin
+          rows.push_back(32'(held.row1));
+        end
         foreach (cells[i]) begin
           if (32'(cells[i].col) != u || cells[i].multi) begin
             bit seen;
@@ -324,8 +390,9 @@ module tb;
   endtask
 
   // one random map on each lane of a full run, records repeated and shuffled
-  task automatic random_run(int unsigned iteration);
+  task automatic random_run(int unsigned iteration, bit with_pending);
     logic [NM-1:0] mask;
+    cmb_remap_t held_lines[NM];
     int unsigned macros[$];
     cell_t cells[NL][$];
     cmb_fail_rec_t stream[NL][$];
@@ -376,7 +443,19 @@ module tb;
       stream[l].shuffle();
       if (stream[l].size() > longest) longest = stream[l].size();
     end
-    for (int unsigned m = 0; m < NM; m++) remap[m] = '0;
+    for (int unsigned m = 0; m < NM; m++) begin
+      remap[m] = '0;
+      pend[m]  = '0;
+      if (with_pending && $urandom_range(0, 2) != 0) begin
+        pend[m] = cmb_remap_t'($urandom);
+        pend[m].row0 = FUSE_ROW_W'($urandom_range(0, 6));
+        pend[m].row1 = FUSE_ROW_W'($urandom_range(0, 6));
+        pend[m].col  = COL_W'($urandom_range(0, 6));
+        if (pend[m].row1 == pend[m].row0) pend[m].row1_valid = 1'b0;
+      end
+      held_lines[m] = pend[m];
+    end
+    clear_writes();
     start_run(mask);
     for (int unsigned t = 0; t < longest; t++) begin
       for (int unsigned l = 0; l < NL; l++) begin
@@ -387,18 +466,28 @@ module tb;
         end
       end
       if (t + 1 < longest) step();
+      // the lines are taken at the binding, so later changes are not seen
+      if (with_pending && t == 0 && longest > 1) begin
+        for (int unsigned m = 0; m < NM; m++) pend[m] = cmb_remap_t'($urandom);
+      end
     end
     end_run(1'b0, $urandom_range(0, 1) == 1);
+    expect_writes($sformatf("random %0d", iteration), mask);
     for (int unsigned l = 0; l < NL; l++) begin
       cmb_ana_t   want;
       cmb_remap_t want_prop;
-      best_repair(cells[l], macro_width(CFG, macros[l]), want, want_prop);
+      cmb_remap_t held;
+      held = '0;
+      if (with_pending) held = held_lines[macros[l]];
+      best_repair(cells[l], macro_width(CFG, macros[l]), held, want, want_prop);
       // Whether too many must-repair lines set the overflow flag depends on the record order,
       // which this solver does not follow, so the flag is not compared for unrepairable maps
       // here. The directed cases check it exactly.
       skip_overflow = want.verdict == VERDICT_UNREPAIRABLE;
       expect_result($sformatf("random %0d lane %0d", iteration, l), macros[l], want, want_prop);
       skip_overflow = 1'b0;
+      expect_seeded($sformatf("random %0d lane %0d", iteration, l), macros[l],
+                    held.row0_valid || held.row1_valid || held.col_valid);
     end
   endtask
 
@@ -414,6 +503,7 @@ module tb;
     defect_macro = '0;
     defect_in    = '0;
     remap        = '0;
+    pend         = '0;
     tt_start     = 1'b0;
     tt_macro     = '0;
     tt_end       = 1'b0;
@@ -691,6 +781,87 @@ module tb;
     set_defect(MA, '0);
     remap[MA] = '0;
 
+    // a spare row bad in one column is usable once that column is the column entry
+    d              = '0;
+    d.row_bad[0]   = 1'b1;
+    d.row_col[0]   = COL_W'(5);
+    set_defect(MA, d);
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    step();
+    put(MA, 8, 6, 1'b1);
+    end_run();
+    expect_result("spare row bad column as column entry", MA, verdict(VERDICT_REPAIR, 0, 3), rmap(
+                  1, 3, 1, 8, 1, 5));
+    expect_defect("spare row bad column as column entry", MA, d);
+
+    // both spare rows bad in the same column
+    d.row_bad[1] = 1'b1;
+    d.row_col[1] = COL_W'(5);
+    set_defect(MA, d);
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    step();
+    put(MA, 8, 6, 1'b1);
+    end_run();
+    expect_result("both spare rows bad in one column", MA, verdict(VERDICT_REPAIR, 0, 3), rmap(
+                  1, 3, 1, 8, 1, 5));
+
+    // spare rows bad in different columns leave one spare row for the must-repair row, and of
+    // equal spare-row columns the lower one is taken
+    d.row_col[0] = COL_W'(7);
+    d.row_col[1] = COL_W'(2);
+    set_defect(MA, d);
+    start_run(NM'(1) << MA);
+    put(MA, 4, 7, 1'b1);
+    end_run();
+    expect_result("spare rows bad in different columns", MA, verdict(VERDICT_REPAIR, 0, 2), rmap(
+                  0, 0, 1, 4, 1, 2));
+
+    // two must-repair rows then find no column
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    step();
+    put(MA, 8, 6, 1'b1);
+    end_run();
+    expect_result("spare rows bad in different columns, two rows", MA, verdict(
+                  VERDICT_UNREPAIRABLE, 0, 0), '0);
+
+    // a spare row bad in many columns is no candidate
+    d            = '0;
+    d.row_bad[0] = 1'b1;
+    d.row_many[0] = 1'b1;
+    d.row_col[0] = COL_W'(5);
+    set_defect(MA, d);
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    end_run();
+    expect_result("spare row bad in many columns", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(
+                  0, 0, 1, 3, 0, 0));
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    step();
+    put(MA, 8, 6, 1'b1);
+    end_run();
+    expect_result("spare row bad in many columns, two rows", MA, verdict(VERDICT_UNREPAIRABLE, 0, 0
+                  ), '0);
+
+    // with a valid column entry the spare-row column is not tried
+    d            = '0;
+    d.row_bad[0] = 1'b1;
+    d.row_col[0] = COL_W'(5);
+    set_defect(MA, d);
+    remap[MA] = rmap(0, 0, 0, 0, 1, 2);
+    start_run(NM'(1) << MA);
+    put(MA, 3, 1, 1'b1);
+    step();
+    put(MA, 8, 6, 1'b1);
+    end_run();
+    expect_result("spare-row column beside a column entry", MA, verdict(VERDICT_UNREPAIRABLE, 0, 0
+                  ), rmap(0, 0, 0, 0, 1, 2));
+    set_defect(MA, '0);
+    remap[MA] = '0;
+
     // an aborted run leaves the result cleared and the defects alone
     start_run(NM'(1) << MA);
     put(MA, 3, 3);
@@ -860,10 +1031,160 @@ module tb;
     expect_result("pass at launch, pass", MT, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 12, 0, 0, 0, 0
                   ));
 
-    // random maps on full runs against the solver above
-    for (int unsigned i = 0; i < RANDOM_MAPS; i++) begin
-      random_run(i);
+    // one write per result, an identical verdict included
+    clear_writes();
+    repeat (2) begin
+      start_run(NM'(1) << MA);
+      put(MA, 5, 2);
+      step();
+      put(MA, 5, 6);
+      end_run();
+      expect_result("same verdict again", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 5, 0, 0, 0, 0));
+      expect_writes("same verdict again", NM'(1) << MA);
     end
+    start_run(NM'(1) << MA);
+    put(MA, 5, 2);
+    end_run(1'b1);
+    expect_writes("aborted run", '0);
+    start_run(NM'(1) << MA, 1'b0);
+    put(MA, 5, 2);
+    end_run();
+    expect_writes("run not analyzed", '0);
+    repeat (2) begin
+      tt_begin(MB);
+      tt_put(1, 0, 1'b1);
+      step();
+      tt_put(2, 0, 1'b1);
+      step();
+      tt_put(3, 5, 1'b1);
+      tt_finish();
+      expect_result("same pass verdict again", MB, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
+      expect_writes("same pass verdict again", NM'(1) << MB);
+    end
+    tt_begin(MB);
+    repeat (3) step();
+    tt_finish();
+    expect_writes("clean pass", '0);
+
+    // a pending row absorbs the fails on it and stays in the proposal
+    pend[MA] = rmap(1, 5, 0, 0, 0, 0);
+    start_run(NM'(1) << MA);
+    put(MA, 5, 2);
+    step();
+    put(MA, 9, 2);
+    step();
+    put(MA, 12, 2);
+    end_run();
+    expect_result("pending row", MA, verdict(VERDICT_REPAIR, 0, 2), rmap(1, 5, 0, 0, 1, 2));
+    expect_seeded("pending row", MA, 1'b1);
+    expect_writes("pending row", NM'(1) << MA);
+
+    // row 1 and the column of a pending repair, on the second lane, the first lane without one
+    pend[MA] = rmap(1, 3, 1, 4, 1, 6);
+    pend[MB] = '0;
+    pend[MZ] = rmap(0, 0, 1, 7, 1, 3);
+    start_run((NM'(1) << MB) | (NM'(1) << MZ));
+    put(MZ, 7, 1);
+    put(MB, 2, 5);
+    step();
+    put(MZ, 4, 3);
+    step();
+    put(MZ, 8, 3);
+    end_run();
+    expect_result("pending on lane 1", MZ, verdict(VERDICT_REPAIR, 0, 2), rmap(1, 7, 0, 0, 1, 3));
+    expect_result("no pending on lane 0", MB, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 2, 0, 0, 0, 0
+                  ));
+    expect_result("pending outside the run", MA, verdict(VERDICT_REPAIR, 0, 2), rmap(
+                  1, 5, 0, 0, 1, 2));
+    expect_seeded("pending on lane 1", MZ, 1'b1);
+    expect_seeded("no pending on lane 0", MB, 1'b0);
+    expect_writes("pending on lane 1", (NM'(1) << MB) | (NM'(1) << MZ));
+
+    // pending lines alone are no fail
+    pend[MA] = rmap(1, 5, 1, 6, 1, 2);
+    start_run(NM'(1) << MA);
+    repeat (3) begin
+      put_pass(MA, $urandom_range(0, 15));
+      step();
+    end
+    end_run();
+    expect_result("pending without fails", MA, verdict(VERDICT_CLEAN, 0, 0), '0);
+    expect_seeded("pending without fails", MA, 1'b1);
+    expect_writes("pending without fails", NM'(1) << MA);
+
+    // two pending rows and a third must-repair row
+    pend[MA] = rmap(1, 5, 1, 6, 0, 0);
+    start_run(NM'(1) << MA);
+    put(MA, 8, 1, 1'b1);
+    end_run();
+    expect_result("third row beside pending rows", MA, verdict(VERDICT_UNREPAIRABLE, 1, 0), '0);
+    expect_seeded("third row beside pending rows", MA, 1'b1);
+    expect_writes("third row beside pending rows", NM'(1) << MA);
+
+    // a pending column alone seeds the lane, and the next run without one does not
+    pend[MA] = rmap(0, 0, 0, 0, 1, 4);
+    start_run(NM'(1) << MA);
+    put(MA, 9, 4, 1'b1);
+    end_run();
+    expect_result("pending column", MA, verdict(VERDICT_REPAIR, 0, 2), rmap(1, 9, 0, 0, 1, 4));
+    expect_seeded("pending column", MA, 1'b1);
+    expect_writes("pending column", NM'(1) << MA);
+    pend[MA] = '0;
+    start_run(NM'(1) << MA);
+    put(MA, 9, 4, 1'b1);
+    end_run();
+    expect_result("pending column gone", MA, verdict(VERDICT_REPAIR, 0, 1), rmap(1, 9, 0, 0, 0, 0));
+    expect_seeded("pending column gone", MA, 1'b0);
+    expect_writes("pending column gone", NM'(1) << MA);
+    pend[MZ] = '0;
+
+    // the transparent lane, with a fail in the first cycle the binding allows
+    pend[MB] = rmap(1, 6, 1, 9, 0, 0);
+    repeat (2) begin
+      @(negedge clk);
+      tt_start = 1'b1;
+      tt_macro = 5'(MB);
+      @(negedge clk);
+      tt_start = 1'b0;
+      tt_macro = 5'($urandom);
+      quiet_records();
+      @(negedge clk);
+      tt_put(6, 1);
+      step();
+      tt_put(9, 3);
+      step();
+      tt_put(11, 4);
+      tt_finish();
+      expect_result("pass with pending rows", MB, verdict(VERDICT_REPAIR, 0, 3), rmap(
+                    1, 6, 1, 9, 1, 4));
+      expect_seeded("pass with pending rows", MB, 1'b1);
+      expect_writes("pass with pending rows", NM'(1) << MB);
+    end
+
+    // a pending repair that appears after the pass start is not taken
+    pend[MB] = '0;
+    tt_begin(MB);
+    pend[MB] = rmap(1, 6, 1, 9, 0, 0);
+    tt_put(6, 1);
+    step();
+    tt_put(9, 3);
+    step();
+    tt_put(11, 4);
+    tt_finish();
+    expect_result("pending after the pass start", MB, verdict(VERDICT_REPAIR, 0, 3), rmap(
+                  1, 9, 1, 11, 1, 1));
+    expect_seeded("pending after the pass start", MB, 1'b0);
+    expect_writes("pending after the pass start", NM'(1) << MB);
+    pend[MB] = '0;
+
+    // random maps on full runs against the solver above, then with pending repairs
+    for (int unsigned i = 0; i < RANDOM_MAPS; i++) begin
+      random_run(i, 1'b0);
+    end
+    for (int unsigned i = 0; i < RANDOM_MAPS; i++) begin
+      random_run(RANDOM_MAPS + i, 1'b1);
+    end
+    for (int unsigned m = 0; m < NM; m++) pend[m] = '0;
 
     if (errors == 0) $display("tb_bira: PASS (%0d checks)", checks);
     else $fatal(1, "tb_bira: FAIL (%0d errors)", errors);

@@ -35,6 +35,7 @@ module tb;
       .run_done_i     (run_done),
       .run_aborted_i  (run_aborted),
       .remap_i        (remap),
+      .pend_i         ('0),
       .defect_we_i    (defect_we),
       .defect_macro_i (defect_macro),
       .defect_i       (defect),
@@ -45,6 +46,7 @@ module tb;
       .defect_o       (defect_out),
       .busy_o         (busy),
       .ana_o          (ana),
+      .ana_we_o       (),
       .proposal_o     (proposal)
   );
 
