@@ -6,6 +6,9 @@ module cmb_fault #(
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  cmb_pkg::cmb_ana_t [NM-1:0] ana_i,
+    input  logic              [NM-1:0] ana_we_i,
+    input  logic              [NM-1:0] ana_seeded_i,
+    input  logic              [NM-1:0] rep_unrep_i,
     // register writes
     input  logic                       fence_set_we_i,
     input  logic              [NS-1:0] fence_set_i,
@@ -27,24 +30,25 @@ module cmb_fault #(
   localparam int unsigned NUM_STREAMS = num_streams(CFG);
   localparam logic [NS-1:0] STREAMS = NS'((1 << NUM_STREAMS) - 1);
 
-  // new unrepairable verdicts
+  // unrepairable results
+  // Every written verdict counts, not only a change of it, so that a fence cleared by software
+  // comes back with the next unrepairable run or pass. A lane seeded with a pending repair is left
+  // out, because the seeded lines may be what leaves no solution.
   logic [NM-1:0] unrepairable;
-  logic [NM-1:0] unrepairable_q;
   logic [NM-1:0] hit_q;
 
   always_comb begin
     for (int unsigned m = 0; m < NM; m++) begin
-      unrepairable[m] = ana_i[m].verdict == VERDICT_UNREPAIRABLE;
+      unrepairable[m] = (ana_we_i[m] && !ana_seeded_i[m] &&
+          (ana_i[m].verdict == VERDICT_UNREPAIRABLE)) || rep_unrep_i[m];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unrepairable_q <= '0;
-      hit_q          <= '0;
+      hit_q <= '0;
     end else begin
-      unrepairable_q <= unrepairable;
-      hit_q          <= unrepairable & ~unrepairable_q;
+      hit_q <= unrepairable;
     end
   end
 
@@ -75,8 +79,7 @@ module cmb_fault #(
   assign sw_set = fence_set_we_i ? (fence_set_i & STREAMS) : '0;
   assign sw_clr = fence_clr_we_i ? (fence_clr_i & STREAMS) : '0;
 
-  // A fence from the block wins over a clear in the same cycle, because its verdict edge
-  // will not come again.
+  // a fence from the block wins over a software clear in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fence_q       <= '0;

@@ -18,6 +18,9 @@ module tb;
   logic              clk;
   logic              rst_n;
   cmb_ana_t [NM-1:0] ana;
+  logic     [NM-1:0] ana_we;
+  logic     [NM-1:0] ana_seeded;
+  logic     [NM-1:0] rep_unrep;
   logic              fence_set_we;
   logic     [NS-1:0] fence_set;
   logic              fence_clr_we;
@@ -35,6 +38,9 @@ module tb;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .ana_i         (ana),
+      .ana_we_i      (ana_we),
+      .ana_seeded_i  (ana_seeded),
+      .rep_unrep_i   (rep_unrep),
       .fence_set_we_i(fence_set_we),
       .fence_set_i   (fence_set),
       .fence_clr_we_i(fence_clr_we),
@@ -53,8 +59,15 @@ module tb;
 
   int            errors = 0;
 
-  // reference model, two stages from a verdict edge to the fence
-  logic [NM-1:0] model_seen;
+  // results are one-cycle pulses, set at a negedge and dropped just after the posedge
+  always @(posedge clk) begin
+    #1;
+    ana_we     = '0;
+    ana_seeded = '0;
+    rep_unrep  = '0;
+  end
+
+  // reference model, two stages from an unrepairable result to the fence
   logic [NS-1:0] model_request;
   logic          model_table_request;
   logic [NS-1:0] model_fence;
@@ -67,7 +80,6 @@ module tb;
     logic [NS-1:0] set;
     logic [NS-1:0] clr;
     if (!rst_n) begin
-      model_seen          = '0;
       model_request       = '0;
       model_table_request = 1'b0;
       model_fence         = '0;
@@ -87,7 +99,8 @@ module tb;
       model_request       = '0;
       model_table_request = 1'b0;
       for (int m = 0; m < NM; m++) begin
-        if (ana[m].verdict == VERDICT_UNREPAIRABLE && !model_seen[m]) begin
+        if ((ana_we[m] && !ana_seeded[m] && ana[m].verdict == VERDICT_UNREPAIRABLE) ||
+            rep_unrep[m]) begin
           if (m < NH) begin
             model_request[m/2] = 1'b1;
           end else begin
@@ -95,7 +108,6 @@ module tb;
             model_table_request = 1'b1;
           end
         end
-        model_seen[m] = (ana[m].verdict == VERDICT_UNREPAIRABLE);
       end
     end
   end
@@ -148,10 +160,22 @@ module tb;
     mce_clr      = 1'b0;
   endtask
 
-  task automatic set_verdict(int m, cmb_verdict_e verdict);
+  // a result word written by the analyzer, seeded when its lane held a pending repair
+  task automatic set_verdict(int m, cmb_verdict_e verdict, bit seeded = 1'b0);
     ana[m].verdict    = verdict;
     ana[m].overflow   = 1'($urandom());
     ana[m].new_spares = 2'($urandom());
+    ana_we[m]         = 1'b1;
+    ana_seeded[m]     = seeded;
+  endtask
+
+  // a change of the word without its write strobe, which the fault response must not see
+  task automatic change_verdict(int m, cmb_verdict_e verdict);
+    ana[m].verdict = verdict;
+  endtask
+
+  task automatic repair_unrepairable(int m);
+    rep_unrep[m] = 1'b1;
   endtask
 
   task automatic apply_reset();
@@ -281,7 +305,7 @@ module tb;
     wait_cycles(20);
     expect_state("history fence", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
 
-    // a clear holds while the verdict stays, and mce stays until cleared
+    // a clear holds until the next result, and mce stays until cleared
     write_clr(stream_bit(h));
     wait_cycles(20);
     expect_state("cleared, verdict kept", '0, 1'b0, 1'b1, '0, 0);
@@ -289,15 +313,50 @@ module tb;
     wait_cycles(2);
     expect_state("mce cleared", '0, 1'b0, 1'b0, '0, 0);
 
-    // only a new verdict fences again
-    @(negedge clk);
-    set_verdict(h, VERDICT_NONE);
-    wait_cycles(5);
-    expect_state("verdict cleared", '0, 1'b0, 1'b0, '0, 0);
+    // the same unrepairable verdict written again fences again
     @(negedge clk);
     set_verdict(h, VERDICT_UNREPAIRABLE);
     wait_cycles(5);
-    expect_state("verdict again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    expect_state("same verdict again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    write_clr(stream_bit(h));
+    write_mce_clr();
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE);
+    wait_cycles(5);
+    expect_state("same verdict a third time", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+
+    // a word that changes without its write strobe is not a result
+    write_clr(stream_bit(h));
+    write_mce_clr();
+    @(negedge clk);
+    change_verdict(h, VERDICT_NONE);
+    @(negedge clk);
+    change_verdict(h, VERDICT_UNREPAIRABLE);
+    wait_cycles(5);
+    expect_state("word changed without a write", '0, 1'b0, 1'b0, '0, 0);
+
+    // a macro made unrepairable by the repair flow, with the same latency
+    @(negedge clk);
+    repair_unrepairable(h);
+    @(negedge clk);
+    if (fence != '0) begin
+      $error("repair-flow fence before its latency");
+      errors++;
+    end
+    @(negedge clk);
+    if (fence !== stream_bit(h) || job_retry !== stream_bit(h) || !fence_evt || !mce) begin
+      $error("repair-flow fence: fence %02h retry %02h event %b mce %b", fence, job_retry,
+             fence_evt, mce);
+      errors++;
+    end
+    wait_cycles(5);
+    expect_state("repair flow", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    write_clr(stream_bit(h));
+    write_mce_clr();
+    @(negedge clk);
+    repair_unrepairable(h);
+    wait_cycles(5);
+    expect_state("repair flow again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
 
     // the other bank of a fenced stream raises mce without a retry
     if (NH > 1) begin
@@ -310,6 +369,38 @@ module tb;
       expect_state("second bank", stream_bit(h) | stream_bit(other), 1'b0, 1'b1, stream_bit(other
                    ) & ~stream_bit(h), 1);
       set_verdict(other, VERDICT_NONE);
+    end
+
+    // a seeded lane that ends unrepairable is no result, and the next unseeded one is
+    write_clr('1);
+    write_mce_clr();
+    h = pick_hist();
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE, 1'b1);
+    wait_cycles(5);
+    expect_state("seeded unrepairable", '0, 1'b0, 1'b0, '0, 0);
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE);
+    wait_cycles(5);
+    expect_state("unseeded after seeded", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    write_clr('1);
+    write_mce_clr();
+
+    // a repair-flow result in the cycle of a seeded write still counts
+    @(negedge clk);
+    set_verdict(h, VERDICT_UNREPAIRABLE, 1'b1);
+    repair_unrepairable(h);
+    wait_cycles(5);
+    expect_state("repair flow beside seeded", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    write_clr('1);
+    write_mce_clr();
+
+    // a seeded table macro fences nothing either
+    if (NM > NH) begin
+      @(negedge clk);
+      set_verdict(pick_table(), VERDICT_UNREPAIRABLE, 1'b1);
+      wait_cycles(5);
+      expect_state("seeded table macro", '0, 1'b0, 1'b0, '0, 0);
     end
 
     // clean and repairable verdicts do nothing
@@ -350,6 +441,26 @@ module tb;
       set_verdict(t, VERDICT_UNREPAIRABLE);
       wait_cycles(5);
       expect_state("table fence", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS & ~stream_bit(h), 1);
+
+      // the same table verdict after a clear fences every stream again
+      write_clr(ALL_STREAMS);
+      write_mce_clr();
+      wait_cycles(2);
+      expect_state("table fence cleared by software", '0, 1'b0, 1'b0, '0, 0);
+      @(negedge clk);
+      set_verdict(t, VERDICT_UNREPAIRABLE);
+      wait_cycles(5);
+      expect_state("same table verdict again", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS, 1);
+
+      // a table macro made unrepairable by the repair flow
+      write_clr(ALL_STREAMS);
+      write_mce_clr();
+      @(negedge clk);
+      repair_unrepairable(pick_table());
+      wait_cycles(5);
+      expect_state("table by the repair flow", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS, 1);
+      write_set(stream_bit(h));
+      clear_counts();
 
       // software fences of every stream do not fence the tables
       write_clr(stream_bit(h));
@@ -422,7 +533,10 @@ module tb;
       @(negedge clk);
       idle_inputs();
       for (int m = 0; m < NM; m++) begin
-        if ($urandom_range(0, 99) < 2) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
+        roll = $urandom_range(0, 999);
+        if (roll < 20) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)), 1'($urandom()));
+        else if (roll < 30) change_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
+        else if (roll < 33) repair_unrepairable(m);
       end
       roll = $urandom_range(0, 99);
       if (roll < 4) begin
@@ -449,6 +563,8 @@ module tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b1;
     for (int m = 0; m < NM; m++) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
+    rep_unrep           = NM'($urandom());
+    ana_seeded          = NM'($urandom());
     fence_set_we        = 1'($urandom());
     fence_set           = NS'($urandom());
     fence_clr_we        = 1'($urandom());
