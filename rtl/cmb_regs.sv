@@ -33,89 +33,41 @@ module cmb_regs #(
 );
 
   import cmb_pkg::*;
+  import cmb_regs_pkg::*;
 
   localparam int unsigned NUM_MACROS = num_macros(CFG);
   localparam int unsigned PROG_DEPTH = (CFG.prog_depth < 16) ? CFG.prog_depth : 16;
-  localparam int unsigned INDEX_W = REG_ADDR_W - 2;
-  localparam int unsigned NUM_EVENTS = 12;
   localparam int unsigned SPAN_W = ROW_W + 1;
   localparam int unsigned COUNT_W = $clog2(NUM_MACROS + 1);
   localparam logic [BUDGET_W-1:0] MAX_ACTIVE = BUDGET_W'(CFG.max_active);
-  localparam logic [31:0] ID_VALUE = 32'h434D_4201;
-
-  // word index of each register
-  localparam logic [INDEX_W-1:0] IDX_ID = 10'h000;
-  localparam logic [INDEX_W-1:0] IDX_CTRL = 10'h001;
-  localparam logic [INDEX_W-1:0] IDX_RUN_CFG = 10'h002;
-  localparam logic [INDEX_W-1:0] IDX_STATUS = 10'h003;
-  localparam logic [INDEX_W-1:0] IDX_EVENT = 10'h004;
-  localparam logic [INDEX_W-1:0] IDX_IRQ_EN = 10'h005;
-  localparam logic [INDEX_W-1:0] IDX_BUDGET = 10'h006;
-  localparam logic [INDEX_W-1:0] IDX_MASK = 10'h007;
-  localparam logic [INDEX_W-1:0] IDX_SKIP = 10'h008;
-  localparam logic [INDEX_W-1:0] IDX_ADDR_LO = 10'h009;
-  localparam logic [INDEX_W-1:0] IDX_ADDR_HI = 10'h00A;
-  localparam logic [INDEX_W-1:0] IDX_CMP_MASK0 = 10'h00B;
-  localparam logic [INDEX_W-1:0] IDX_CMP_MASK1 = 10'h00C;
-  localparam logic [INDEX_W-1:0] IDX_CMP_MASK2 = 10'h00D;
-  localparam logic [INDEX_W-1:0] IDX_RUN_FAILS = 10'h00E;
-  localparam logic [INDEX_W-1:0] IDX_CAP_INFO = 10'h00F;
-  localparam logic [INDEX_W-1:0] IDX_CAP_EXP0 = 10'h010;
-  localparam logic [INDEX_W-1:0] IDX_CAP_EXP1 = 10'h011;
-  localparam logic [INDEX_W-1:0] IDX_CAP_EXP2 = 10'h012;
-  localparam logic [INDEX_W-1:0] IDX_CAP_READ0 = 10'h013;
-  localparam logic [INDEX_W-1:0] IDX_CAP_READ1 = 10'h014;
-  localparam logic [INDEX_W-1:0] IDX_CAP_READ2 = 10'h015;
-  localparam logic [INDEX_W-1:0] IDX_MACRO_FAIL = 10'h016;
-  localparam logic [INDEX_W-1:0] IDX_PROTO_ERR = 10'h017;
-  localparam logic [INDEX_W-1:0] IDX_FUSE_ERR = 10'h018;
-  localparam logic [INDEX_W-1:0] IDX_PROG0 = 10'h020;
-  localparam logic [INDEX_W-1:0] IDX_FAIL_CNT0 = 10'h040;
-  localparam logic [INDEX_W-1:0] IDX_REPAIR0 = 10'h060;
-  localparam logic [INDEX_W-1:0] IDX_ANA0 = 10'h080;
-  localparam logic [INDEX_W-1:0] IDX_PROPOSAL0 = 10'h0A0;
-  localparam logic [INDEX_W-1:0] IDX_TT_CTRL = 10'h0C0;
-  localparam logic [INDEX_W-1:0] IDX_TT_LO = 10'h0C1;
-  localparam logic [INDEX_W-1:0] IDX_TT_HI = 10'h0C2;
-  localparam logic [INDEX_W-1:0] IDX_TT_STATUS = 10'h0C3;
-  localparam logic [INDEX_W-1:0] IDX_TT_COUNT0 = 10'h0D0;
-  localparam logic [INDEX_W-1:0] IDX_FENCE = 10'h0E0;
-  localparam logic [INDEX_W-1:0] IDX_FENCE_SET = 10'h0E1;
-  localparam logic [INDEX_W-1:0] IDX_FENCE_CLR = 10'h0E2;
-  localparam logic [INDEX_W-1:0] IDX_MCE = 10'h0E3;
-  localparam int unsigned NUM_HIST = CFG.num_hist;
   localparam logic [TT_WORD_W-1:0] TT_LAST = TT_WORD_W'(CFG.hist_depth - 1);
+  localparam logic [NUM_EVENTS-1:0] EVENT_BITS = '1;
 
-  // event bits
-  localparam int unsigned EV_RUN_DONE = 0;
-  localparam int unsigned EV_RUN_FAIL = 1;
-  localparam int unsigned EV_POST_DONE = 2;
-  localparam int unsigned EV_POST_FAIL = 3;
-  localparam int unsigned EV_CMD_REJECT = 4;
-  localparam int unsigned EV_PROTO_ERR = 5;
-  localparam int unsigned EV_FUSE_ERR = 6;
-  localparam int unsigned EV_TT_FAIL = 7;
-  localparam int unsigned EV_TT_PASS = 8;
-  localparam int unsigned EV_FENCE = 11;
+  // reset values of the run-time settings
+  localparam logic [15:0] QSC_TIMEOUT_RESET = 16'd1024;
+  localparam logic [23:0] SLICE_PERIOD_RESET = 24'd0;
+  localparam logic [7:0] ECC_THRESH_RESET = 8'd16;
 
-  // REPAIR (9) and ECC (10) belong to units that are not built, so they stay reserved
-  localparam logic [NUM_EVENTS-1:0] EVENT_BITS = 12'h9FF;
+  // logical depth and width of each macro, for the checks of a REPAIR write
+  typedef logic [MAX_MACROS-1:0][ROW_W-1:0] depths_t;
+  typedef logic [MAX_MACROS-1:0][COL_W-1:0] widths_t;
 
-  // tt_ctrl bits
-  localparam int unsigned TT_SWEEP = 0;
-  localparam int unsigned TT_TARGET = 4;
-  localparam int unsigned TT_TARGET_GO = 12;
+  function automatic depths_t macro_depths(cmb_cfg_t cfg);
+    depths_t depths;
+    depths = '0;
+    for (int unsigned i = 0; i < num_macros(cfg); i++) depths[i] = ROW_W'(macro_depth(cfg, i));
+    return depths;
+  endfunction
 
-  // ctrl bits
-  localparam int unsigned CTRL_START = 0;
-  localparam int unsigned CTRL_ABORT = 1;
-  localparam int unsigned CTRL_RELEASE = 2;
-  localparam int unsigned CTRL_LOCK = 3;
+  function automatic widths_t macro_widths(cmb_cfg_t cfg);
+    widths_t widths;
+    widths = '0;
+    for (int unsigned i = 0; i < num_macros(cfg); i++) widths[i] = COL_W'(macro_width(cfg, i));
+    return widths;
+  endfunction
 
-  // run_cfg bits
-  localparam int unsigned CFG_STOP_ON_FAIL = 0;
-  localparam int unsigned CFG_PHYS = 1;
-  localparam int unsigned CFG_BUILTIN = 2;
+  localparam depths_t DEPTHS = macro_depths(CFG);
+  localparam widths_t WIDTHS = macro_widths(CFG);
 
   // register state
   logic                        lock_q;
@@ -147,6 +99,15 @@ module cmb_regs #(
   logic                        tt_target_go_q;
   logic      [  TT_WORD_W-1:0] tt_lo_q;
   logic      [  TT_WORD_W-1:0] tt_hi_q;
+  logic      [           15:0] qsc_timeout_q;
+  logic      [           23:0] slice_period_q;
+  logic      [            7:0] ecc_thresh_q;
+  logic                        slice_period_we_q;
+  logic                        repair_we_q;
+  logic      [MACRO_IDX_W-1:0] repair_idx_q;
+  logic      [           15:0] prog_fresh_q;
+  logic      [ NUM_MACROS-1:0] repair_fresh_q;
+  cmb_remap_t                  repair_wdata_q;
 
   // apb request
   // The request is taken in the setup phase, so that the decode starts from flops and not
@@ -239,7 +200,30 @@ module cmb_regs #(
     for (int unsigned i = 0; i < NUM_MACROS; i++) mask_count = mask_count + COUNT_W'(acc_wdata[i]);
   end
 
-  // decode
+  // a REPAIR write keeps to the fuse load's rules, and invalid entries are written as zero
+  cmb_remap_t repair_word;
+  cmb_remap_t repair_clean;
+  logic       repair_fields_ok;
+
+  always_comb begin
+    logic [ROW_W-1:0] depth;
+    logic [COL_W-1:0] width;
+    repair_word = cmb_remap_t'(acc_wdata);
+    depth = DEPTHS[acc_index[4:0]];
+    width = WIDTHS[acc_index[4:0]];
+    repair_fields_ok =
+        (!repair_word.row0_valid || ROW_W'(repair_word.row0) < depth) &&
+        (!repair_word.row1_valid || ROW_W'(repair_word.row1) < depth) &&
+        !(repair_word.row0_valid && repair_word.row1_valid &&
+          repair_word.row0 == repair_word.row1) &&
+        (!repair_word.col_valid || repair_word.col <= width);
+    repair_clean = repair_word;
+    if (!repair_word.row0_valid) repair_clean.row0 = '0;
+    if (!repair_word.row1_valid) repair_clean.row1 = '0;
+    if (!repair_word.col_valid) repair_clean.col = '0;
+  end
+
+  // write rules
   logic        mapped;
   logic        writable;
   logic        rule_refuse;
@@ -253,163 +237,75 @@ module cmb_regs #(
   assign macro_index = acc_index[4:0];
 
   always_comb begin
-    mapped = 1'b1;
-    writable = 1'b0;
+    writable    = 1'b1;
     rule_refuse = 1'b0;
-    read_word = '0;
 
     unique case (acc_index)
-      IDX_ID: read_word = ID_VALUE;
       IDX_CTRL: begin
-        writable = 1'b1;
-        read_word[CTRL_LOCK] = lock_q;
         rule_refuse = acc_wdata[CTRL_START] &
             (run_active | post_active | ~hw_i.start_ok | ~|mask_q | range_bad_q);
       end
-      IDX_RUN_CFG: begin
-        writable = 1'b1;
-        read_word[2:0] = run_cfg_q;
+      IDX_RUN_CFG, IDX_SKIP, IDX_ADDR_LO, IDX_ADDR_HI, IDX_CMP_MASK0, IDX_CMP_MASK1,
+          IDX_CMP_MASK2: begin
         rule_refuse = run_active;
       end
-      IDX_STATUS: begin
-        read_word[0] = run_active;
-        read_word[1] = post_active;
-        read_word[2] = hw_i.mem_ready;
-        read_word[3] = hw_i.run_fail;
-        read_word[4] = hw_i.run_stopped;
-        read_word[5] = hw_i.run_aborted;
-        read_word[6] = hw_i.post_fail;
-        read_word[7] = hw_i.fuse_busy;
-        read_word[8] = hw_i.capture.valid;
-        read_word[9] = hw_i.wait_release;
-      end
-      IDX_EVENT: begin
-        writable = 1'b1;
-        read_word[NUM_EVENTS-1:0] = event_q;
-      end
-      IDX_IRQ_EN: begin
-        writable = 1'b1;
-        read_word[NUM_EVENTS-1:0] = irq_en_q;
-      end
-      IDX_FENCE: read_word[NUM_STREAMS_MAX-1:0] = hw_i.fence;
-      IDX_FENCE_SET: writable = 1'b1;
-      IDX_FENCE_CLR: writable = 1'b1;
-      IDX_MCE: begin
-        writable = 1'b1;
-        read_word[0] = hw_i.mce;
+      IDX_EVENT, IDX_IRQ_EN, IDX_FENCE_SET, IDX_FENCE_CLR, IDX_MCE, IDX_QSC_TIMEOUT,
+          IDX_SLICE_PERIOD, IDX_ECC_THRESH, IDX_PROTO_ERR, IDX_TT_CTRL: begin
       end
       IDX_BUDGET: begin
-        writable = 1'b1;
-        read_word[BUDGET_W-1:0] = budget_q;
         rule_refuse = (acc_wdata[BUDGET_W-1:0] == '0) | (acc_wdata[BUDGET_W-1:0] > MAX_ACTIVE);
       end
-      IDX_MASK: begin
-        writable = 1'b1;
-        read_word[NUM_MACROS-1:0] = mask_q;
-        rule_refuse = run_active | (32'(mask_count) > CFG.max_active);
-      end
-      IDX_SKIP: begin
-        writable = 1'b1;
-        read_word[SKIP_W-1:0] = skip_q;
-        rule_refuse = run_active;
-      end
-      IDX_ADDR_LO: begin
-        writable = 1'b1;
-        read_word[ROW_W-1:0] = addr_lo_q;
-        rule_refuse = run_active;
-      end
-      IDX_ADDR_HI: begin
-        writable = 1'b1;
-        read_word[ROW_W-1:0] = addr_hi_q;
-        rule_refuse = run_active;
-      end
-      IDX_CMP_MASK0: begin
-        writable = 1'b1;
-        read_word = cmp_mask_q[31:0];
-        rule_refuse = run_active;
-      end
-      IDX_CMP_MASK1: begin
-        writable = 1'b1;
-        read_word = cmp_mask_q[63:32];
-        rule_refuse = run_active;
-      end
-      IDX_CMP_MASK2: begin
-        writable = 1'b1;
-        read_word[MAX_PWIDTH-65:0] = cmp_mask_q[MAX_PWIDTH-1:64];
-        rule_refuse = run_active;
-      end
-      IDX_RUN_FAILS: read_word[RUN_FAIL_CNT_W-1:0] = hw_i.run_fails;
-      IDX_CAP_INFO: begin
-        read_word[4:0] = hw_i.capture.macro;
-        read_word[8:5] = hw_i.capture.elem;
-        read_word[10:9] = hw_i.capture.opi;
-        read_word[23:12] = hw_i.capture.addr;
-        read_word[31] = hw_i.capture.valid;
-      end
-      IDX_CAP_EXP0: read_word = hw_i.capture.expected[31:0];
-      IDX_CAP_EXP1: read_word = hw_i.capture.expected[63:32];
-      IDX_CAP_EXP2: read_word[MAX_PWIDTH-65:0] = hw_i.capture.expected[MAX_PWIDTH-1:64];
-      IDX_CAP_READ0: read_word = hw_i.capture.read[31:0];
-      IDX_CAP_READ1: read_word = hw_i.capture.read[63:32];
-      IDX_CAP_READ2: read_word[MAX_PWIDTH-65:0] = hw_i.capture.read[MAX_PWIDTH-1:64];
-      IDX_MACRO_FAIL: read_word[NUM_MACROS-1:0] = hw_i.macro_fail[NUM_MACROS-1:0];
-      IDX_PROTO_ERR: begin
-        writable = 1'b1;
-        read_word[NUM_MACROS-1:0] = proto_err_q;
-      end
-      IDX_FUSE_ERR: read_word[NUM_MACROS-1:0] = hw_i.fuse_err[NUM_MACROS-1:0];
-      IDX_TT_CTRL: begin
-        writable = 1'b1;
-        read_word[TT_SWEEP] = tt_sweep_q;
-        read_word[TT_TARGET+:MACRO_IDX_W] = tt_target_q;
-      end
-      IDX_TT_LO: begin
-        writable = 1'b1;
-        read_word[TT_WORD_W-1:0] = tt_lo_q;
-        rule_refuse = acc_wdata[TT_WORD_W-1:0] > tt_hi_q;
-      end
+      IDX_MASK: rule_refuse = run_active | (32'(mask_count) > CFG.max_active);
+      IDX_TT_LO: rule_refuse = acc_wdata[TT_WORD_W-1:0] > tt_hi_q;
       IDX_TT_HI: begin
-        writable = 1'b1;
-        read_word[TT_WORD_W-1:0] = tt_hi_q;
-        rule_refuse = (acc_wdata[TT_WORD_W-1:0] < tt_lo_q) | (32'(acc_wdata[TT_WORD_W-1:0]) >= CFG.hist_depth);
-      end
-      IDX_TT_STATUS: begin
-        read_word[0] = hw_i.tt_active;
-        read_word[8:4] = hw_i.tt_macro;
-        read_word[26:16] = hw_i.tt_word;
+        rule_refuse = (acc_wdata[TT_WORD_W-1:0] < tt_lo_q) |
+            (32'(acc_wdata[TT_WORD_W-1:0]) >= CFG.hist_depth);
       end
       default: begin
         if (acc_index[INDEX_W-1:4] == IDX_PROG0[INDEX_W-1:4] && 32'(prog_index) < PROG_DEPTH) begin
-          writable = 1'b1;
           rule_refuse = ~prog_open;
-          if (prog_we_q && prog_idx_q == prog_index) begin
-            read_word[ELEM_WORD_W-1:0] = prog_wdata_q;
-          end else begin
-            read_word[ELEM_WORD_W-1:0] = hw_i.prog[prog_index];
-          end
-        end else if (acc_index[INDEX_W-1:5] == IDX_FAIL_CNT0[INDEX_W-1:5] &&
-                     32'(macro_index) < NUM_MACROS) begin
-          read_word[FAIL_CNT_W-1:0] = hw_i.fail_cnt[macro_index];
         end else if (acc_index[INDEX_W-1:5] == IDX_REPAIR0[INDEX_W-1:5] &&
                      32'(macro_index) < NUM_MACROS) begin
-          read_word = hw_i.remap[macro_index];
-        end else if (acc_index[INDEX_W-1:5] == IDX_ANA0[INDEX_W-1:5] &&
-                     32'(macro_index) < NUM_MACROS) begin
-          read_word[$bits(cmb_ana_t)-1:0] = hw_i.ana[macro_index];
-        end else if (acc_index[INDEX_W-1:5] == IDX_PROPOSAL0[INDEX_W-1:5] &&
-                     32'(macro_index) < NUM_MACROS) begin
-          read_word = hw_i.proposal[macro_index];
-        end else if (acc_index[INDEX_W-1:4] == IDX_TT_COUNT0[INDEX_W-1:4] &&
-                     32'(prog_index) < NUM_HIST) begin
-          read_word[15:0]  = hw_i.tt_passes[prog_index];
-          read_word[23:16] = hw_i.tt_skips[prog_index];
-          read_word[31:24] = hw_i.tt_fails[prog_index];
+          rule_refuse = ~hw_i.wait_release | run_active | hw_i.repair_busy | ~repair_fields_ok;
         end else begin
-          mapped = 1'b0;
+          writable = 1'b0;
         end
       end
     endcase
   end
+
+  cmb_regs_read #(
+      .CFG(CFG)
+  ) u_read (
+      .index_i       (acc_index),
+      .hw_i          (hw_i),
+      .run_active_i  (run_active),
+      .post_active_i (post_active),
+      .lock_i        (lock_q),
+      .run_cfg_i     (run_cfg_q),
+      .event_i       (event_q),
+      .irq_en_i      (irq_en_q),
+      .budget_i      (budget_q),
+      .mask_i        (mask_q),
+      .skip_i        (skip_q),
+      .addr_lo_i     (addr_lo_q),
+      .addr_hi_i     (addr_hi_q),
+      .cmp_mask_i    (cmp_mask_q),
+      .proto_err_i   (proto_err_q),
+      .tt_sweep_i    (tt_sweep_q),
+      .tt_target_i   (tt_target_q),
+      .tt_lo_i       (tt_lo_q),
+      .tt_hi_i       (tt_hi_q),
+      .qsc_timeout_i (qsc_timeout_q),
+      .slice_period_i(slice_period_q),
+      .ecc_thresh_i  (ecc_thresh_q),
+      .prog_fresh_i  (prog_fresh_q),
+      .prog_wdata_i  (prog_wdata_q),
+      .repair_fresh_i(repair_fresh_q),
+      .repair_wdata_i(repair_wdata_q),
+      .mapped_o      (mapped),
+      .read_word_o   (read_word)
+  );
 
   assign refuse = acc_valid & (~mapped | (acc_write & (~writable | ~acc_strb_ok | rule_refuse)));
   assign wr_ok  = acc_valid & acc_write & ~refuse;
@@ -430,7 +326,10 @@ module cmb_regs #(
     event_set[EV_FUSE_ERR] = hw_i.fuse_err_evt;
     event_set[EV_TT_FAIL] = hw_i.tt_fail_evt;
     event_set[EV_TT_PASS] = hw_i.tt_pass_evt;
+    event_set[EV_REPAIR] = hw_i.repair_evt;
+    event_set[EV_ECC] = hw_i.ecc_evt;
     event_set[EV_FENCE] = hw_i.fence_evt;
+    event_set[EV_QSC_TIMEOUT] = hw_i.qsc_timeout_evt;
     event_clear = (wr_ok && acc_index == IDX_EVENT) ? acc_wdata[NUM_EVENTS-1:0] : '0;
     event_d = (event_q & ~event_clear) | event_set;
   end
@@ -454,6 +353,9 @@ module cmb_regs #(
       tt_target_q <= '0;
       tt_lo_q <= '0;
       tt_hi_q <= TT_LAST;
+      qsc_timeout_q <= QSC_TIMEOUT_RESET;
+      slice_period_q <= SLICE_PERIOD_RESET;
+      ecc_thresh_q <= ECC_THRESH_RESET;
     end else begin
       event_q <= event_d;
       proto_err_q <= proto_err_q | hw_i.proto_err_evt[NUM_MACROS-1:0];
@@ -484,6 +386,9 @@ module cmb_regs #(
           end
           IDX_TT_LO: tt_lo_q <= acc_wdata[TT_WORD_W-1:0];
           IDX_TT_HI: tt_hi_q <= acc_wdata[TT_WORD_W-1:0];
+          IDX_QSC_TIMEOUT: qsc_timeout_q <= acc_wdata[15:0];
+          IDX_SLICE_PERIOD: slice_period_q <= acc_wdata[23:0];
+          IDX_ECC_THRESH: ecc_thresh_q <= acc_wdata[7:0];
           IDX_PROTO_ERR: begin
             proto_err_q <= (proto_err_q & ~acc_wdata[NUM_MACROS-1:0]) |
                 hw_i.proto_err_evt[NUM_MACROS-1:0];
@@ -497,6 +402,7 @@ module cmb_regs #(
   // commands
   logic ctrl_write;
   logic prog_write;
+  logic repair_write;
   logic fence_set_we_q;
   logic fence_clr_we_q;
   logic mce_clr_q;
@@ -504,6 +410,7 @@ module cmb_regs #(
 
   assign ctrl_write = wr_ok & (acc_index == IDX_CTRL);
   assign prog_write = wr_ok & (acc_index[INDEX_W-1:4] == IDX_PROG0[INDEX_W-1:4]);
+  assign repair_write = wr_ok & (acc_index[INDEX_W-1:5] == IDX_REPAIR0[INDEX_W-1:5]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,6 +423,10 @@ module cmb_regs #(
       fence_set_we_q <= 1'b0;
       fence_clr_we_q <= 1'b0;
       mce_clr_q <= 1'b0;
+      slice_period_we_q <= 1'b0;
+      repair_we_q <= 1'b0;
+      prog_fresh_q <= '0;
+      repair_fresh_q <= '0;
     end else begin
       start_q <= ctrl_write & acc_wdata[CTRL_START];
       abort_q <= ctrl_write & acc_wdata[CTRL_ABORT];
@@ -525,6 +436,10 @@ module cmb_regs #(
       fence_set_we_q <= wr_ok & (acc_index == IDX_FENCE_SET);
       fence_clr_we_q <= wr_ok & (acc_index == IDX_FENCE_CLR);
       mce_clr_q <= wr_ok & (acc_index == IDX_MCE) & acc_wdata[0];
+      slice_period_we_q <= wr_ok & (acc_index == IDX_SLICE_PERIOD);
+      repair_we_q <= repair_write;
+      prog_fresh_q <= prog_write ? 16'(1) << prog_index : '0;
+      repair_fresh_q <= repair_write ? NUM_MACROS'(1) << macro_index : '0;
 
       // run_busy is held here from the accepted start until the unit shows it
       if (ctrl_write && acc_wdata[CTRL_START]) start_pend_q <= 1'b1;
@@ -541,6 +456,13 @@ module cmb_regs #(
 
   always_ff @(posedge clk_i) begin
     if (acc_valid) fence_bits_q <= acc_wdata[NUM_STREAMS_MAX-1:0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (repair_write) begin
+      repair_idx_q   <= macro_index;
+      repair_wdata_q <= repair_clean;
+    end
   end
 
   // responses
@@ -597,6 +519,13 @@ module cmb_regs #(
     sw_o.fence_clr_we = fence_clr_we_q;
     sw_o.fence_clr = fence_bits_q;
     sw_o.mce_clr = mce_clr_q;
+    sw_o.repair_we = repair_we_q;
+    sw_o.repair_idx = repair_idx_q;
+    sw_o.repair_wdata = repair_wdata_q;
+    sw_o.qsc_timeout = qsc_timeout_q;
+    sw_o.slice_period_we = slice_period_we_q;
+    sw_o.slice_period = slice_period_q;
+    sw_o.ecc_thresh = ecc_thresh_q;
   end
 
   assign irq_o = |(event_q & irq_en_q);
@@ -652,6 +581,10 @@ module cmb_regs #(
   // one access a cycle, start only from an accepted write
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_access && tap_access));
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.start |-> $past(wr_ok));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sw_o.repair_we |-> $past(hw_i.wait_release && !hw_i.repair_busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sw_o.repair_we |-> 32'(sw_o.repair_idx) < NUM_MACROS);
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == |(event_q & irq_en_q));
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -45,8 +45,17 @@ module tb;
   localparam logic [11:0] A_TT_HI = 12'h308;
   localparam logic [11:0] A_TT_STATUS = 12'h30C;
   localparam logic [11:0] A_TT_COUNT0 = 12'h340;
+  localparam logic [11:0] A_QSC_TIMEOUT = 12'h3A0;
+  localparam logic [11:0] A_SLICE_PERIOD = 12'h3A4;
+  localparam logic [11:0] A_ECC_THRESH = 12'h3A8;
+  localparam logic [11:0] A_DROPPED = 12'h3AC;
+  localparam logic [11:0] A_ECC_CNT0 = 12'h400;
+  localparam logic [11:0] A_ORIGIN0 = 12'h480;
   localparam int NUM_HIST = 16;
-  localparam logic [31:0] EVENT_ALL = 32'h9FF;
+  localparam logic [31:0] EVENT_ALL = 32'h1FFF;
+  localparam logic [31:0] EV_REPAIR = 32'h200;
+  localparam logic [31:0] EV_ECC = 32'h400;
+  localparam logic [31:0] EV_QSC_TIMEOUT = 32'h1000;
 
 
   localparam logic [31:0] ID_VALUE = 32'h434D_4201;
@@ -167,6 +176,13 @@ module tb;
   logic [MAX_HIST-1:0][7:0] t_tt_fails = '0;
   int unsigned req_tt_fail = 0;
   int unsigned req_tt_pass = 0;
+  logic t_repair_busy = 1'b0;
+  cmb_origin_t [MAX_MACROS-1:0] t_origin = '0;
+  logic [MAX_MACROS-1:0][7:0] t_ecc_cnt = '0;
+  logic [MAX_MACROS-1:0] t_dropped = '0;
+  int unsigned req_repair = 0;
+  int unsigned req_ecc = 0;
+  int unsigned req_qsc_timeout = 0;
 
   int unsigned req_post_done = 0;
   int unsigned req_fuse_err = 0;
@@ -185,6 +201,12 @@ module tb;
   int unsigned ack_tt_pass = 0;
   logic m_tt_fail_evt = 1'b0;
   logic m_tt_pass_evt = 1'b0;
+  int unsigned ack_repair = 0;
+  int unsigned ack_ecc = 0;
+  int unsigned ack_qsc_timeout = 0;
+  logic m_repair_evt = 1'b0;
+  logic m_ecc_evt = 1'b0;
+  logic m_qsc_timeout_evt = 1'b0;
 
   logic m_post_done_evt = 1'b0;
   logic m_fuse_err_evt = 1'b0;
@@ -230,6 +252,12 @@ module tb;
     m_tt_pass_evt <= rst_ni && (req_tt_pass != ack_tt_pass);
     ack_tt_fail <= req_tt_fail;
     ack_tt_pass <= req_tt_pass;
+    m_repair_evt <= rst_ni && (req_repair != ack_repair);
+    m_ecc_evt <= rst_ni && (req_ecc != ack_ecc);
+    m_qsc_timeout_evt <= rst_ni && (req_qsc_timeout != ack_qsc_timeout);
+    ack_repair <= req_repair;
+    ack_ecc <= req_ecc;
+    ack_qsc_timeout <= req_qsc_timeout;
 
   end
 
@@ -266,6 +294,13 @@ module tb;
     hw.tt_fails = t_tt_fails;
     hw.tt_fail_evt = m_tt_fail_evt;
     hw.tt_pass_evt = m_tt_pass_evt;
+    hw.repair_evt = m_repair_evt;
+    hw.repair_busy = t_repair_busy;
+    hw.origin = t_origin;
+    hw.ecc_evt = m_ecc_evt;
+    hw.ecc_cnt = t_ecc_cnt;
+    hw.qsc_timeout_evt = m_qsc_timeout_evt;
+    hw.dropped = t_dropped;
 
   end
 
@@ -275,6 +310,10 @@ module tb;
   int unsigned  release_count = 0;
   int unsigned  tap_acks = 0;
   int unsigned  target_go_count = 0;
+  int unsigned  slice_we_count = 0;
+  int unsigned  repair_we_count = 0;
+  logic [MACRO_IDX_W-1:0] last_repair_idx;
+  cmb_remap_t   last_repair_wdata;
 
   cmb_run_req_t last_run;
 
@@ -287,6 +326,14 @@ module tb;
     if (rst_ni && sw.release_mem) release_count <= release_count + 1;
     if (rst_ni && regs_ack && !use_drv) tap_acks <= tap_acks + 1;
     if (rst_ni && sw.tt_target_go) target_go_count <= target_go_count + 1;
+    if (rst_ni && sw.slice_period_we) slice_we_count <= slice_we_count + 1;
+    // the repair manager takes a written repair state at once
+    if (rst_ni && sw.repair_we) begin
+      repair_we_count <= repair_we_count + 1;
+      last_repair_idx <= sw.repair_idx;
+      last_repair_wdata <= sw.repair_wdata;
+      t_remap[sw.repair_idx] <= sw.repair_wdata;
+    end
 
   end
 
@@ -697,6 +744,13 @@ module tb;
     apb_expect(A_CMP_MASK1, 0, "cmp_mask1 reset");
     apb_expect(A_CMP_MASK2, 0, "cmp_mask2 reset");
     apb_expect(A_PROTO_ERR, 0, "proto_err reset");
+    apb_expect(A_QSC_TIMEOUT, 1024, "qsc_timeout reset");
+    apb_expect(A_SLICE_PERIOD, 0, "slice_period reset");
+    apb_expect(A_ECC_THRESH, 16, "ecc_thresh reset");
+    apb_expect(A_DROPPED, 0, "dropped with no macro dropped");
+    check(sw.qsc_timeout == 16'd1024 && sw.slice_period == '0 && sw.ecc_thresh == 8'd16,
+          "run-time settings at reset");
+    check(!sw.slice_period_we && !sw.repair_we, "no write pulses after reset");
     check(!irq, "irq low after reset");
   endtask
 
@@ -725,7 +779,11 @@ module tb;
   endtask
 
   task automatic test_rw_registers();
-    logic [11:0] addrs[9] = '{
+    int unsigned slice_writes;
+    logic [11:0] addrs[12] = '{
+        A_QSC_TIMEOUT,
+        A_SLICE_PERIOD,
+        A_ECC_THRESH,
         A_RUN_CFG,
         A_IRQ_EN,
         A_SKIP,
@@ -736,7 +794,10 @@ module tb;
         A_CMP_MASK2,
         A_MASK
     };
-    logic [31:0] masks[9] = '{
+    logic [31:0] masks[12] = '{
+        32'hFFFF,
+        32'hFF_FFFF,
+        32'hFF,
         32'h7,
         EVENT_ALL,
         32'hFFFF,
@@ -747,7 +808,8 @@ module tb;
         32'h1FF,
         32'hFF_FFFF
     };
-    for (int r = 0; r < 9; r++) begin
+    slice_writes = slice_we_count;
+    for (int r = 0; r < 12; r++) begin
       for (int k = 0; k < 4; k++) begin
         logic [31:0] value;
         value = $urandom;
@@ -756,6 +818,34 @@ module tb;
         apb_expect(addrs[r], value & masks[r], "rw readback");
       end
     end
+    check(slice_we_count == slice_writes + 4, "one slice_period pulse per write");
+
+    // the settings reach the units in the cycle after the write, and every accepted
+    // SLICE_PERIOD write pulses, the same value included
+    apb_write(A_QSC_TIMEOUT, 32'h0001_0005, 1'b0);
+    check(sw.qsc_timeout == 16'd5, "qsc_timeout output");
+    apb_write(A_ECC_THRESH, 32'h0000_0103, 1'b0);
+    check(sw.ecc_thresh == 8'd3, "ecc_thresh output");
+    slice_writes = slice_we_count;
+    for (int k = 0; k < 3; k++) begin
+      apb_write(A_SLICE_PERIOD, 32'h0123_4567, 1'b0);
+      check(sw.slice_period == 24'h23_4567, "slice_period output");
+    end
+    clk_wait(2);
+    check(slice_we_count == slice_writes + 3, "slice_period pulse on an unchanged value");
+    begin
+      logic [31:0] data;
+      bit err;
+      apb_xfer(1'b1, A_SLICE_PERIOD, 32'h0000_0010, 4'h7, data, err);
+      check(err, "slice_period partial strobe refused");
+      expect_reject("slice_period partial strobe");
+    end
+    clk_wait(2);
+    check(slice_we_count == slice_writes + 3, "no slice_period pulse for a refused write");
+    apb_expect(A_SLICE_PERIOD, 32'h23_4567, "refused slice_period write changes nothing");
+    apb_write(A_QSC_TIMEOUT, 1024, 1'b0);
+    apb_write(A_SLICE_PERIOD, 0, 1'b0);
+    apb_write(A_ECC_THRESH, 16, 1'b0);
     apb_write(A_CTRL, 32'hFFFF_FFF8, 1'b0);
     apb_expect(A_CTRL, 32'h8, "lock set");
     check(sw.lock, "lock output");
@@ -768,7 +858,7 @@ module tb;
   endtask
 
   task automatic test_refusals();
-    logic [11:0] ro[12] = '{
+    logic [11:0] ro[17] = '{
         A_ID,
         A_STATUS,
         A_RUN_FAILS,
@@ -780,9 +870,19 @@ module tb;
         A_ANA0 + 12'h5C,
         A_PROPOSAL0 + 12'h5C,
         A_TT_STATUS,
-        A_TT_COUNT0 + 12'h3C
+        A_TT_COUNT0 + 12'h3C,
+        A_DROPPED,
+        A_ECC_CNT0,
+        A_ECC_CNT0 + 12'h5C,
+        A_ORIGIN0,
+        A_ORIGIN0 + 12'h5C
     };
-    logic [11:0] unmapped[13] = '{
+    logic [11:0] unmapped[18] = '{
+        12'h3B0,
+        12'h3FC,
+        12'h460,
+        12'h47C,
+        12'h4E0,
         12'h064,
         12'h07C,
         12'h0C0,
@@ -888,6 +988,26 @@ module tb;
       apb_expect(A_FAIL_CNT0 + 12'(4 * i), 32'(t_fail_cnt[i]), "fail_cnt");
       apb_expect(A_REPAIR0 + 12'(4 * i), t_remap[i], "repair");
     end
+
+    // repair origin, ecc counts and dropped macros
+    t_dropped = $urandom;
+    for (int i = 0; i < MAX_MACROS; i++) begin
+      t_ecc_cnt[i] = 8'($urandom);
+      t_origin[i]  = 5'($urandom);
+    end
+    clk_wait(2);
+    apb_expect(A_DROPPED, t_dropped & 32'hFF_FFFF, "dropped");
+    for (int i = 0; i < NUM_MACROS; i++) begin
+      apb_expect(A_ECC_CNT0 + 12'(4 * i), 32'(t_ecc_cnt[i]), "ecc_cnt");
+      exp = '0;
+      exp[0] = t_origin[i].row0_field;
+      exp[1] = t_origin[i].row1_field;
+      exp[2] = t_origin[i].col_field;
+      exp[4] = t_origin[i].pending;
+      exp[5] = t_origin[i].unrepairable;
+      apb_expect(A_ORIGIN0 + 12'(4 * i), exp, "origin");
+    end
+    t_dropped = '0;
     for (int k = 0; k < 8; k++) begin
       {t_post_busy, t_fuse_busy, t_mem_ready, t_post_fail, t_run_stopped, t_wait_release} =
           6'($urandom);
@@ -983,6 +1103,7 @@ module tb;
   endtask
 
   task automatic test_events();
+    logic [31:0] ev_bits[3] = '{EV_REPAIR, EV_ECC, EV_QSC_TIMEOUT};
     clear_events();
     apb_write(A_IRQ_EN, 0, 1'b0);
     req_post_done++;
@@ -1022,6 +1143,221 @@ module tb;
     clk_wait(1);
     check(!irq, "irq clears with events");
     apb_write(A_IRQ_EN, 0, 1'b0);
+
+    // repair, ecc and quiesce time-out events, each with its own enable
+    req_repair++;
+    clk_wait(3);
+    apb_expect(A_EVENT, EV_REPAIR, "repair event");
+    req_ecc++;
+    clk_wait(3);
+    apb_expect(A_EVENT, EV_REPAIR | EV_ECC, "ecc event");
+    req_qsc_timeout++;
+    clk_wait(3);
+    apb_expect(A_EVENT, EV_REPAIR | EV_ECC | EV_QSC_TIMEOUT, "qsc_timeout event");
+    check(!irq, "new events masked");
+    foreach (ev_bits[i]) begin
+      apb_write(A_IRQ_EN, ev_bits[i], 1'b0);
+      apb_expect(A_IRQ_EN, ev_bits[i], "irq_en bit");
+      clk_wait(1);
+      check(irq, $sformatf("irq from event %h", ev_bits[i]));
+      apb_write(A_EVENT, ev_bits[i], 1'b0);
+      clk_wait(1);
+      check(!irq, $sformatf("irq cleared with event %h", ev_bits[i]));
+    end
+    apb_expect(A_EVENT, 0, "new events cleared one by one");
+    apb_write(A_IRQ_EN, 0, 1'b0);
+  endtask
+
+  function automatic logic [31:0] clean_repair(logic [31:0] word);
+    if (!word[31]) word[30:20] = '0;
+    if (!word[19]) word[18:8] = '0;
+    if (!word[7]) word[6:0] = '0;
+    return word;
+  endfunction
+
+  // the fuse load's entry rules, from the macro table
+  function automatic bit repair_ok(int m, logic [31:0] word);
+    int depth;
+    int width;
+    depth = (m < 16) ? 2048 : (m < 20) ? 1024 : 512;
+    width = (m < 16) ? 72 : (m < 20) ? 64 : 36;
+    if (word[31] && int'(word[30:20]) >= depth) return 1'b0;
+    if (word[19] && int'(word[18:8]) >= depth) return 1'b0;
+    if (word[31] && word[19] && word[30:20] == word[18:8]) return 1'b0;
+    if (word[7] && int'(word[6:0]) > width) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic repair_write(input int m, input logic [31:0] word, input bit exp_ok,
+                              input string what);
+    int unsigned old_count;
+    logic [31:0] old_value;
+    bit err;
+    apb_read(A_REPAIR0 + 12'(4 * m), old_value, err);
+    old_count = repair_we_count;
+    apb_write(A_REPAIR0 + 12'(4 * m), word, !exp_ok);
+    clk_wait(2);
+    if (exp_ok) begin
+      check(repair_we_count == old_count + 1, {what, ": one repair write"});
+      check(int'(last_repair_idx) == m && last_repair_wdata == clean_repair(word), $sformatf(
+            "%s: repair write %0d %h, expected %0d %h", what, last_repair_idx, last_repair_wdata,
+            m, clean_repair(word)));
+      apb_expect(A_REPAIR0 + 12'(4 * m), clean_repair(word), {what, ": readback"});
+    end else begin
+      check(repair_we_count == old_count, {what, ": no repair write"});
+      expect_reject(what);
+      apb_expect(A_REPAIR0 + 12'(4 * m), old_value, {what, ": unchanged"});
+    end
+  endtask
+
+  task automatic drv_read(input logic [11:0] addr, output logic [31:0] data, output bit err);
+    drv_req.valid <= 1'b1;
+    drv_req.write <= 1'b0;
+    drv_req.addr  <= addr;
+    drv_req.wdata <= $urandom;
+    forever begin
+      @(posedge clk_i);
+      if (regs_ack) break;
+    end
+    err  = regs_rsp.err;
+    data = regs_rsp.rdata;
+    drv_req.valid <= 1'b0;
+  endtask
+
+  task automatic test_repair_writes();
+    int m;
+    int depth;
+    int width;
+    logic [31:0] word;
+    logic [31:0] data;
+    bit err;
+    bit apb_err;
+    int unsigned old_count;
+    for (int i = 0; i < MAX_MACROS; i++) t_remap[i] = '0;
+    clear_events();
+
+    // refused outside WAIT_RELEASE and while a repair is carried out
+    t_wait_release = 1'b0;
+    t_mem_ready = 1'b1;
+    repair_write(3, 32'h8010_0000, 1'b0, "repair write after the release");
+    t_mem_ready = 1'b0;
+    repair_write(3, 32'h8010_0000, 1'b0, "repair write before the fuse load ends");
+    t_wait_release = 1'b1;
+    t_repair_busy = 1'b1;
+    repair_write(3, 32'h8010_0000, 1'b0, "repair write while a repair runs");
+    t_repair_busy = 1'b0;
+    repair_write(3, 32'h8010_0000, 1'b1, "repair write while waiting");
+
+    // refused while a software run is active, and before it shows busy
+    apb_write(A_MASK, 32'h1, 1'b0);
+    apb_write(A_ADDR_LO, 0, 1'b0);
+    apb_write(A_ADDR_HI, 32'hFFF, 1'b0);
+    run_len = 200;
+    start_expect(1'b1, "start before a repair write");
+    repair_write(3, 32'h8020_0000, 1'b0, "repair write while a software run is active");
+    wait_run_done();
+    repair_write(3, 32'h8020_0000, 1'b1, "repair write after the run");
+    clear_events();
+    use_drv = 1'b1;
+    word = 32'h8030_0000;
+    old_count = repair_we_count;
+    @(posedge clk_i);
+    fork
+      begin
+        @(posedge clk_i);
+        drv_start(A_REPAIR0 + 12'hC, word, err);
+      end
+      begin
+        psel <= 1'b1;
+        penable <= 1'b0;
+        pwrite <= 1'b1;
+        paddr <= A_CTRL;
+        pwdata <= 32'h1;
+        pstrb <= 4'hF;
+        @(posedge clk_i);
+        penable <= 1'b1;
+        forever begin
+          @(posedge clk_i);
+          if (pready) break;
+        end
+        apb_err = pslverr;
+        psel <= 1'b0;
+        penable <= 1'b0;
+      end
+    join
+    use_drv = 1'b0;
+    check(!apb_err && err, "bridge repair write in the cycle after an apb start refused");
+    check(repair_we_count == old_count, "no repair write after a start");
+    wait_run_done();
+    expect_reject("repair write after a start");
+    apb_expect(A_REPAIR0 + 12'hC, 32'h8020_0000, "repair word kept after a start");
+    clear_events();
+    apb_write(A_MASK, 0, 1'b0);
+    run_len = 40;
+
+    // field limits of each class
+    for (int c = 0; c < 3; c++) begin
+      m = (c == 0) ? 5 : (c == 1) ? 17 : 22;
+      depth = (c == 0) ? 2048 : (c == 1) ? 1024 : 512;
+      width = (c == 0) ? 72 : (c == 1) ? 64 : 36;
+      repair_write(m, {1'b1, 11'(depth - 1), 1'b1, 11'(depth - 2), 1'b1, 7'(width)}, 1'b1,
+                   "largest entries");
+      if (depth < 2048) begin
+        repair_write(m, {1'b1, 11'(depth), 1'b0, 11'd0, 1'b0, 7'd0}, 1'b0, "row 0 at the depth");
+        repair_write(m, {1'b0, 11'd0, 1'b1, 11'(depth), 1'b0, 7'd0}, 1'b0, "row 1 at the depth");
+      end
+      repair_write(m, {1'b0, 11'd0, 1'b0, 11'd0, 1'b1, 7'(width + 1)}, 1'b0, "column above W");
+      repair_write(m, {1'b1, 11'd7, 1'b1, 11'd7, 1'b0, 7'd0}, 1'b0, "equal rows");
+      repair_write(m, {1'b0, 11'd7, 1'b1, 11'd7, 1'b0, 7'd0}, 1'b1, "equal row of an invalid entry"
+                   );
+      repair_write(m, {1'b0, 11'h7FF, 1'b0, 11'h7FF, 1'b0, 7'h7F}, 1'b1, "invalid entries");
+    end
+
+    // random words against the rules
+    for (int k = 0; k < 200; k++) begin
+      m = $urandom_range(0, NUM_MACROS - 1);
+      word = $urandom;
+      if ($urandom_range(0, 1) == 1) word[30:29] = 2'b00;
+      if ($urandom_range(0, 1) == 1) word[18:17] = 2'b00;
+      if ($urandom_range(0, 3) == 0) word[18:8] = word[30:20];
+      if ($urandom_range(0, 1) == 1) word[6] = 1'b0;
+      repair_write(m, word, repair_ok(m, word), $sformatf("random repair word %h", word));
+    end
+
+    // a bridge read in the cycle after an apb write sees the written word
+    use_drv = 1'b1;
+    word = 32'h8028_1C85;
+    @(posedge clk_i);
+    fork
+      begin
+        @(posedge clk_i);
+        drv_read(A_REPAIR0 + 12'h8, data, err);
+      end
+      begin
+        psel <= 1'b1;
+        penable <= 1'b0;
+        pwrite <= 1'b1;
+        paddr <= A_REPAIR0 + 12'h8;
+        pwdata <= word;
+        pstrb <= 4'hF;
+        @(posedge clk_i);
+        penable <= 1'b1;
+        forever begin
+          @(posedge clk_i);
+          if (pready) break;
+        end
+        apb_err = pslverr;
+        psel <= 1'b0;
+        penable <= 1'b0;
+      end
+    join
+    use_drv = 1'b0;
+    check(!apb_err && !err && data == word, $sformatf(
+          "read after write: %h, expected %h", data, word));
+
+    t_wait_release = 1'b0;
+    for (int i = 0; i < MAX_MACROS; i++) t_remap[i] = '0;
+    clear_events();
   endtask
 
   task automatic start_expect(input bit accepted, input string what);
@@ -1692,6 +2028,8 @@ module tb;
     test_hw_reads();
     note("test_events()");
     test_events();
+    note("test_repair_writes()");
+    test_repair_writes();
     note("test_tt_ana()");
     test_tt_ana();
     note("test_start_rules()");
