@@ -8,6 +8,7 @@ module cmb_transparent #(
     input  logic                                  sweep_i,
     input  logic                   [   4:0]       target_i,
     input  logic                                  target_go_i,
+    output logic                                  target_pending_o,
     input  logic                   [AW-1:0]       lo_i,
     input  logic                   [AW-1:0]       hi_i,
     input  logic                                  mem_ready_i,
@@ -186,13 +187,14 @@ module cmb_transparent #(
     end
   end
 
-  assign sel_o        = sel_q;
-  assign tt_addr_o    = lo_q;
-  assign tt_last_o    = hi_q;
-  assign active_o     = (state_q != ST_OFF);
-  assign macro_o      = 5'(macro_q);
-  assign pass_start_o = start_q;
-  assign word_o       = word_q;
+  assign sel_o            = sel_q;
+  assign tt_addr_o        = lo_q;
+  assign tt_last_o        = hi_q;
+  assign active_o         = (state_q != ST_OFF);
+  assign macro_o          = 5'(macro_q);
+  assign pass_start_o     = start_q;
+  assign word_o           = word_q;
+  assign target_pending_o = target_pending_q;
 
   // per-macro counts, saturating
   logic [NH-1:0][15:0] passes_q;
@@ -265,6 +267,7 @@ module cmb_transparent #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) (tt_done_i & ~sel_o) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(macro_q) < int'(NH));
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.fail |-> fail_evt_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) target_pending_o |-> $past(run_en));
 `endif
 
 endmodule
