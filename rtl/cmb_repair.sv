@@ -13,7 +13,31 @@ module cmb_repair #(
     output logic busy_o,
     output logic done_o,
     output logic [NM-1:0] fuse_err_o,
-    output logic fuse_err_evt_o
+    output logic fuse_err_evt_o,
+    input cmb_pkg::cmb_ana_t [NM-1:0] ana_i,
+    input cmb_pkg::cmb_remap_t [NM-1:0] proposal_i,
+    input logic [NM-1:0] ana_we_i,
+    input logic [NM-1:0] ana_seeded_i,
+    input cmb_pkg::cmb_defect_t [NM-1:0] defect_i,
+    output logic defect_we_o,
+    output logic [cmb_pkg::MACRO_IDX_W-1:0] defect_macro_o,
+    output cmb_pkg::cmb_defect_t defect_o,
+    output cmb_pkg::cmb_remap_t [NM-1:0] pend_o,
+    input cmb_pkg::cmb_fail_rec_t [NM-1:0] rec_i,
+    output logic [NM-1:0] pending_o,
+    input logic [NM-1:0] window_i,
+    output logic rep_busy_o,
+    output logic run_req_o,
+    output cmb_pkg::cmb_run_req_t run_o,
+    output logic [cmb_pkg::MAX_PWIDTH-1:0] run_cmp_mask_o,
+    input logic run_ack_i,
+    input logic run_done_i,
+    output cmb_pkg::cmb_origin_t [NM-1:0] origin_o,
+    output logic repair_evt_o,
+    output logic [NM-1:0] unrepairable_o,
+    input logic restore_we_i,
+    input logic [cmb_pkg::MACRO_IDX_W-1:0] restore_idx_i,
+    input cmb_pkg::cmb_remap_t restore_i
 );
 
   import cmb_pkg::*;
@@ -50,6 +74,72 @@ module cmb_repair #(
   logic [NM-1:0] fuse_err_q;
   logic fuse_err_evt_q;
   logic done_q;
+
+  logic flow_busy;
+  logic [IDX_W-1:0] flow_macro;
+  logic flow_take;
+  logic flow_drop;
+  logic flow_apply;
+  logic flow_unrepairable;
+  logic flow_repaired;
+  logic [NM-1:0] owned;
+  logic [NM-1:0] restore_hit;
+  cmb_remap_t restore_clean;
+  logic [NM-1:0] flow_pending;
+
+  cmb_remap_t [NM-1:0] pending_repair_q;
+  logic [NM-1:0] pending_q;
+  logic [NM-1:0] recheck_q;
+  logic [NM-1:0] row0_field_q;
+  logic [NM-1:0] row1_field_q;
+  logic [NM-1:0] col_field_q;
+  logic [NM-1:0] unrepairable_q;
+  logic [NM-1:0] unrepairable_evt_q;
+  logic repair_evt_q;
+  cmb_remap_t [NM-1:0] pend_q;
+
+  // invalid entries carry zero fields
+  function automatic cmb_remap_t clean_fields(cmb_remap_t state);
+    cmb_remap_t clean;
+    clean = state;
+    if (!state.row0_valid) clean.row0 = '0;
+    if (!state.row1_valid) clean.row1 = '0;
+    if (!state.col_valid) clean.col = '0;
+    return clean;
+  endfunction
+
+  // entries of a new state that differ from the old one, as {col, row1, row0}
+  function automatic logic [2:0] changed_entries(cmb_remap_t next, cmb_remap_t current);
+    logic [2:0] changed;
+    changed[0] = (next.row0_valid != current.row0_valid) ||
+        (next.row0_valid && next.row0 != current.row0);
+    changed[1] = (next.row1_valid != current.row1_valid) ||
+        (next.row1_valid && next.row1 != current.row1);
+    changed[2] = (next.col_valid != current.col_valid) ||
+        (next.col_valid && next.col != current.col);
+    return changed;
+  endfunction
+
+  // valid entries of a pending repair that the repair state does not hold yet
+  function automatic cmb_remap_t pending_lines(cmb_remap_t pending, cmb_remap_t current);
+    cmb_remap_t lines;
+    logic [2:0] changed;
+    changed = changed_entries(pending, current);
+    lines = '0;
+    if (pending.row0_valid && changed[0]) begin
+      lines.row0_valid = 1'b1;
+      lines.row0 = pending.row0;
+    end
+    if (pending.row1_valid && changed[1]) begin
+      lines.row1_valid = 1'b1;
+      lines.row1 = pending.row1;
+    end
+    if (pending.col_valid && changed[2]) begin
+      lines.col_valid = 1'b1;
+      lines.col = pending.col;
+    end
+    return lines;
+  endfunction
 
   // fuse requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,12 +230,156 @@ module cmb_repair #(
   assign remap_idx   = check_idx_q;
   assign remap_wdata = accepted;
 
-  // remap register file
+  // repair flow
+  cmb_repair_flow #(
+      .CFG(CFG)
+  ) u_flow (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (done_q),
+      .pending_i       (flow_pending),
+      .recheck_i       (recheck_q),
+      .pending_repair_i(pending_repair_q),
+      .remap_i         (remap_q),
+      .window_i        (window_i),
+      .ana_i           (ana_i),
+      .ana_we_i        (ana_we_i),
+      .defect_i        (defect_i),
+      .rec_i           (rec_i),
+      .busy_o          (flow_busy),
+      .macro_o         (flow_macro),
+      .take_o          (flow_take),
+      .drop_o          (flow_drop),
+      .apply_o         (flow_apply),
+      .unrepairable_o  (flow_unrepairable),
+      .repaired_o      (flow_repaired),
+      .defect_we_o     (defect_we_o),
+      .defect_macro_o  (defect_macro_o),
+      .defect_o        (defect_o),
+      .run_req_o       (run_req_o),
+      .run_o           (run_o),
+      .run_cmp_mask_o  (run_cmp_mask_o),
+      .run_ack_i       (run_ack_i),
+      .run_done_i      (run_done_i)
+  );
+
+  always_comb begin
+    restore_clean = clean_fields(restore_i);
+    for (int unsigned m = 0; m < NM; m++) begin
+      owned[m]       = flow_busy && (32'(flow_macro) == m);
+      restore_hit[m] = restore_we_i && (32'(restore_idx_i) == m);
+    end
+  end
+
+  // The register file takes a restore only while the flow is idle, but the write lands a cycle
+  // later, when the flow may have just picked that macro. Hide the dropped repair from the flow at
+  // once, so that it goes back to idle instead of carrying it out.
+  assign flow_pending = pending_q & ~restore_hit;
+
+  // repair state and entry origins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      remap_q <= '0;
-    end else if (remap_we) begin
-      remap_q[remap_idx] <= remap_wdata;
+      remap_q      <= '0;
+      row0_field_q <= '0;
+      row1_field_q <= '0;
+      col_field_q  <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NM; m++) begin
+        logic [2:0] changed;
+        changed = '0;
+        if (remap_we && (32'(remap_idx) == m)) begin
+          remap_q[m] <= remap_wdata;
+        end else if (restore_hit[m]) begin
+          remap_q[m] <= restore_clean;
+          changed = changed_entries(restore_clean, remap_q[m]);
+        end else if (owned[m] && flow_apply) begin
+          remap_q[m] <= pending_repair_q[m];
+          changed = changed_entries(pending_repair_q[m], remap_q[m]);
+        end
+        if (changed[0]) row0_field_q[m] <= 1'b1;
+        if (changed[1]) row1_field_q[m] <= 1'b1;
+        if (changed[2]) col_field_q[m] <= 1'b1;
+      end
+    end
+  end
+
+  // pending repairs: the flow decides for its own macro, the analyzer's verdicts for the others
+  // A seeded lane that ends unrepairable keeps the pending repair and marks it for a re-analysis,
+  // because the seeded lines may be what left no solution.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q        <= '0;
+      pending_repair_q <= '0;
+      recheck_q        <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NM; m++) begin
+        if (restore_hit[m]) begin
+          pending_q[m] <= 1'b0;
+          recheck_q[m] <= 1'b0;
+        end else if (owned[m]) begin
+          if (flow_take) begin
+            pending_q[m]        <= 1'b1;
+            pending_repair_q[m] <= clean_fields(proposal_i[m]);
+          end else if (flow_drop || flow_apply || flow_unrepairable) begin
+            pending_q[m] <= 1'b0;
+          end
+          if (flow_take || flow_drop || flow_apply || flow_unrepairable) begin
+            recheck_q[m] <= 1'b0;
+          end
+        end else if (ana_we_i[m]) begin
+          if (ana_i[m].verdict == VERDICT_REPAIR) begin
+            pending_q[m]        <= 1'b1;
+            pending_repair_q[m] <= clean_fields(proposal_i[m]);
+            recheck_q[m]        <= 1'b0;
+          end else if (ana_i[m].verdict == VERDICT_UNREPAIRABLE) begin
+            if (ana_seeded_i[m]) begin
+              recheck_q[m] <= pending_q[m];
+            end else begin
+              pending_q[m] <= 1'b0;
+              recheck_q[m] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // unrepairable macros and events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unrepairable_q     <= '0;
+      unrepairable_evt_q <= '0;
+      repair_evt_q       <= 1'b0;
+    end else begin
+      repair_evt_q <= flow_apply;
+      for (int unsigned m = 0; m < NM; m++) begin
+        unrepairable_evt_q[m] <= owned[m] && flow_unrepairable;
+        if (owned[m]) begin
+          if (flow_unrepairable) begin
+            unrepairable_q[m] <= 1'b1;
+          end else if (flow_repaired) begin
+            unrepairable_q[m] <= 1'b0;
+          end
+        end else if (ana_we_i[m] && !ana_seeded_i[m] &&
+                     ana_i[m].verdict == VERDICT_UNREPAIRABLE) begin
+          unrepairable_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // lines for the analyzer's lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NM; m++) begin
+        if (pending_q[m] && !owned[m]) begin
+          pend_q[m] <= pending_lines(pending_repair_q[m], remap_q[m]);
+        end else begin
+          pend_q[m] <= '0;
+        end
+      end
     end
   end
 
@@ -175,6 +409,24 @@ module cmb_repair #(
   assign fuse_err_evt_o = fuse_err_evt_q;
   assign done_o         = done_q;
   assign busy_o         = !done_q;
+
+  assign pending_o      = pending_q;
+  assign pend_o         = pend_q;
+  assign rep_busy_o     = flow_busy;
+  assign repair_evt_o   = repair_evt_q;
+  assign unrepairable_o = unrepairable_evt_q;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      origin_o[m] = '{
+          unrepairable: unrepairable_q[m],
+          pending: pending_q[m],
+          col_field: col_field_q[m],
+          row1_field: row1_field_q[m],
+          row0_field: row0_field_q[m]
+      };
+    end
+  end
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
@@ -209,6 +461,54 @@ module cmb_repair #(
 
   a_evt_with_err :
   assert property (fuse_err_evt_o |-> fuse_err_o != '0);
+
+  logic [NM-1:0] remap_writer;
+  always_comb begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      remap_writer[m] = (remap_we && 32'(remap_idx) == m) || restore_hit[m] ||
+          (owned[m] && flow_apply);
+    end
+  end
+
+  a_flow_after_load :
+  assert property (rep_busy_o |-> done_o);
+
+  a_no_restore_during_load :
+  assert property (restore_we_i |-> done_o && 32'(restore_idx_i) < NM);
+
+  a_no_restore_during_repair :
+  assert property (restore_we_i |-> !$past(flow_busy));
+
+  a_repair_evt_in_flow :
+  assert property (repair_evt_o |-> $past(flow_busy));
+
+  a_one_unrepairable :
+  assert property ($onehot0(unrepairable_o));
+
+  a_defect_of_flow_macro :
+  assert property (defect_we_o |-> rep_busy_o && defect_macro_o == MACRO_IDX_W'(flow_macro));
+
+  for (genvar m = 0; m < NM; m++) begin : g_macro_checks
+    a_remap_writers :
+    assert property (remap_q[m] != $past(remap_q[m]) |-> $past(remap_writer[m]));
+
+    a_unrepairable_not_pending :
+    assert property (unrepairable_o[m] |-> !pending_o[m] && origin_o[m].unrepairable);
+
+    a_pend_only_when_pending :
+    assert property (!pending_o[m] || owned[m] |=> pend_o[m] == '0);
+
+    a_restore_drops_pending :
+    assert property (restore_hit[m] |=> !pending_o[m]);
+
+    a_seeded_keeps_pending :
+    assert property (ana_we_i[m] && ana_seeded_i[m] && !owned[m] && !restore_hit[m] &&
+                     ana_i[m].verdict == VERDICT_UNREPAIRABLE |=> $stable(pending_o[m]) &&
+                     $stable(pending_repair_q[m]) && recheck_q[m] == pending_o[m]);
+
+    a_recheck_only_when_pending :
+    assert property (recheck_q[m] |-> pending_q[m]);
+  end
 `endif
 
 endmodule
