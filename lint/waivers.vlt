@@ -1,11 +1,5 @@
 `verilator_config
 
-// quiesce, live-stream and ecc inputs are read by the scheduler and fault response, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*qsc_ack_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*stream_live_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*ecc_ce_i*"
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*ecc_ue_i*"
-
 // apb protection attributes carry no meaning for this slave
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_regs.sv" -match "*pprot_i*"
 
@@ -15,9 +9,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // the package carries sizes and helpers for configurations that a given build may not use
 lint_off -rule UNUSEDPARAM -file "*/cmb_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_pkg.sv"
-
-// the software lock bit is read by slicing and ecc-triggered tests, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*regs_sw*"
 
 // the readback of spare defects belongs to the repair flow, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'defect'*"

@@ -209,6 +209,14 @@ package cmb_pkg;
     cmb_verdict_e verdict;
   } cmb_ana_t;
 
+  // where the entries of a macro's repair state came from
+  typedef struct packed {
+    logic unrepairable;
+    logic pending;
+    logic col_field;
+    logic row1_field;
+    logic row0_field;
+  } cmb_origin_t;
   // known defects of the spares of one macro
   typedef struct packed {
     logic                       col_many;
@@ -297,6 +305,13 @@ package cmb_pkg;
     logic [NUM_STREAMS_MAX-1:0]            fence;
     logic                                  mce;
     logic                                  fence_evt;
+    logic                                  repair_evt;
+    logic                                  repair_busy;
+    cmb_origin_t [MAX_MACROS-1:0]          origin;
+    logic                                  ecc_evt;
+    logic [MAX_MACROS-1:0][7:0]            ecc_cnt;
+    logic                                  qsc_timeout_evt;
+    logic [MAX_MACROS-1:0]                 dropped;
   } cmb_regs_in_t;
 
   // register file outputs: commands and settings
@@ -321,6 +336,13 @@ package cmb_pkg;
     logic                       fence_clr_we;
     logic [NUM_STREAMS_MAX-1:0] fence_clr;
     logic                       mce_clr;
+    logic                       repair_we;
+    logic [MACRO_IDX_W-1:0]     repair_idx;
+    cmb_remap_t                 repair_wdata;
+    logic [15:0]                qsc_timeout;
+    logic                       slice_period_we;
+    logic [23:0]                slice_period;
+    logic [7:0]                 ecc_thresh;
   } cmb_regs_out_t;
 
   // expected bit of a test word

@@ -15,8 +15,14 @@ cmb_tap.sv
 cmb_ijtag.sv
 cmb_bridge.sv
 cmb_access.sv
+cmb_regs_pkg.sv
+cmb_regs_read.sv
 cmb_regs.sv
+cmb_repair_flow.sv
 cmb_repair.sv
+cmb_qsc.sv
+cmb_ecc.sv
+cmb_sched_win.sv
 cmb_sched.sv
 cmb_transparent.sv
 cmb_bira_lane.sv

@@ -239,6 +239,38 @@ module cmb_top
   cmb_remap_t    [            NM-1:0]                 proposal;
   cmb_defect_t   [            NM-1:0]                 defect;
 
+  // repair flow
+  logic          [            NM-1:0]                 ana_we;
+  logic          [            NM-1:0]                 ana_seeded;
+  cmb_remap_t    [            NM-1:0]                 pend;
+  logic                                               defect_we;
+  logic          [   MACRO_IDX_W-1:0]                 defect_macro;
+  cmb_defect_t                                        defect_wdata;
+  logic          [            NM-1:0]                 rep_pending;
+  logic                                               rep_busy;
+  logic          [            NM-1:0]                 window;
+  logic                                               rep_run_req;
+  cmb_run_req_t                                       rep_run;
+  logic          [    MAX_PWIDTH-1:0]                 rep_cmp_mask;
+  logic                                               rep_run_ack;
+  cmb_origin_t   [            NM-1:0]                 origin;
+  logic                                               repair_evt;
+  logic          [            NM-1:0]                 rep_unrep;
+
+  // run-time scheduling
+  logic                                               qsc_timeout_evt;
+  logic          [            NM-1:0][           7:0] ecc_cnt;
+  logic                                               ecc_evt;
+  logic                                               ecc_target_go;
+  logic          [   MACRO_IDX_W-1:0]                 ecc_target;
+  logic                                               tt_target_pending;
+  logic                                               tt_target_go;
+  logic          [   MACRO_IDX_W-1:0]                 tt_target;
+  logic          [            NM-1:0]                 dropped;
+  logic                                               sw_end;
+  logic                                               sw_empty;
+  logic                                               sw_end_aborted;
+
   // fault response
   logic          [            NS-1:0]                 fence;
   logic          [            NM-1:0]                 macro_fenced;
@@ -289,15 +321,29 @@ module cmb_top
       .diag_word_o  (diag_word)
   );
 
+  // software run result, kept over the automatic runs of the repairs that follow it
+  logic sw_fail;
+  logic sw_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_fail_q <= 1'b0;
+    end else if (march_done && march_software) begin
+      sw_fail_q <= march_fail;
+    end
+  end
+
+  assign sw_fail = (march_done && march_software) ? march_fail : sw_fail_q;
+
   // register file inputs
   always_comb begin
     regs_hw               = '0;
     regs_hw.run_busy      = sw_busy;
-    regs_hw.run_fail      = march_fail & march_software;
-    regs_hw.run_stopped   = march_stopped;
-    regs_hw.run_aborted   = march_aborted;
-    regs_hw.run_done_evt  = march_done & march_software;
-    regs_hw.run_fails     = run_fails;
+    regs_hw.run_fail      = sw_fail & !sw_empty;
+    regs_hw.run_stopped   = march_stopped & !sw_empty;
+    regs_hw.run_aborted   = sw_empty ? sw_end_aborted : march_aborted;
+    regs_hw.run_done_evt  = (march_done & march_software) | sw_end;
+    regs_hw.run_fails     = sw_empty ? '0 : run_fails;
     regs_hw.post_busy     = post_busy;
     regs_hw.post_fail     = post_fail;
     regs_hw.post_done_evt = post_done_evt;
@@ -316,6 +362,10 @@ module cmb_top
     regs_hw.fence         = fence;
     regs_hw.mce           = mce_o;
     regs_hw.fence_evt     = fence_evt;
+    regs_hw.repair_evt    = repair_evt;
+    regs_hw.repair_busy   = rep_busy;
+    regs_hw.ecc_evt       = ecc_evt;
+    regs_hw.qsc_timeout_evt = qsc_timeout_evt;
     for (int h = 0; h < NH; h++) begin
       regs_hw.tt_passes[h] = tt_passes[h];
       regs_hw.tt_skips[h]  = tt_skips[h];
@@ -329,6 +379,9 @@ module cmb_top
       regs_hw.remap[m]         = remap[m];
       regs_hw.ana[m]           = ana[m];
       regs_hw.proposal[m]      = proposal[m];
+      regs_hw.origin[m]        = origin[m];
+      regs_hw.ecc_cnt[m]       = ecc_cnt[m];
+      regs_hw.dropped[m]       = dropped[m];
     end
   end
 
@@ -347,7 +400,31 @@ module cmb_top
       .busy_o        (fuse_busy),
       .done_o        (fuse_done),
       .fuse_err_o    (fuse_err),
-      .fuse_err_evt_o(fuse_err_evt)
+      .fuse_err_evt_o(fuse_err_evt),
+      .ana_i         (ana),
+      .proposal_i    (proposal),
+      .ana_we_i      (ana_we),
+      .ana_seeded_i  (ana_seeded),
+      .defect_i      (defect),
+      .defect_we_o   (defect_we),
+      .defect_macro_o(defect_macro),
+      .defect_o      (defect_wdata),
+      .pend_o        (pend),
+      .rec_i         (rec),
+      .pending_o     (rep_pending),
+      .window_i      (window),
+      .rep_busy_o    (rep_busy),
+      .run_req_o     (rep_run_req),
+      .run_o         (rep_run),
+      .run_cmp_mask_o(rep_cmp_mask),
+      .run_ack_i     (rep_run_ack),
+      .run_done_i    (march_done),
+      .origin_o      (origin),
+      .repair_evt_o  (repair_evt),
+      .unrepairable_o(rep_unrep),
+      .restore_we_i  (regs_sw.repair_we),
+      .restore_idx_i (regs_sw.repair_idx),
+      .restore_i     (regs_sw.repair_wdata)
   );
 
   // post and run scheduling
@@ -364,6 +441,7 @@ module cmb_top
       .sw_cmp_mask_i   (regs_sw.cmp_mask),
       .sw_abort_i      (regs_sw.abort_run),
       .release_i       (regs_sw.release_mem),
+      .lock_i          (regs_sw.lock),
       .march_start_o   (march_start),
       .march_run_o     (march_run),
       .march_cmp_mask_o(march_cmp_mask),
@@ -373,15 +451,49 @@ module cmb_top
       .march_fail_i    (march_fail),
       .march_software_i(march_software),
       .ana_busy_i      (ana_busy),
+      .ana_we_i        (ana_we),
       .tt_busy_i       (tt_busy),
       .hold_mask_o     (hold_mask),
+      .qsc_req_o       (qsc_req_o),
+      .qsc_streams_o   (qsc_streams_o),
+      .qsc_tables_o    (qsc_tables_o),
+      .qsc_ack_i       (qsc_ack_i),
+      .stream_live_i   (stream_live_i),
+      .qsc_timeout_i   (regs_sw.qsc_timeout),
+      .qsc_timeout_evt_o(qsc_timeout_evt),
+      .slice_period_i  (regs_sw.slice_period),
+      .slice_period_we_i(regs_sw.slice_period_we),
+      .ecc_ce_i        (ecc_ce_i[NM-1:0]),
+      .ecc_ue_i        (ecc_ue_i[NM-1:0]),
+      .ecc_thresh_i    (regs_sw.ecc_thresh),
+      .ecc_cnt_o       (ecc_cnt),
+      .ecc_evt_o       (ecc_evt),
+      .tt_sweep_i      (regs_sw.tt_sweep),
+      .tt_target_pending_i(tt_target_pending),
+      .sw_target_go_i  (regs_sw.tt_target_go),
+      .tt_active_i     (tt_active),
+      .tt_macro_i      (tt_macro),
+      .tt_pass_evt_i   (tt_pass_evt),
+      .ecc_target_go_o (ecc_target_go),
+      .ecc_target_o    (ecc_target),
+      .rep_pending_i   (rep_pending),
+      .rep_busy_i      (rep_busy),
+      .window_o        (window),
+      .rep_run_req_i   (rep_run_req),
+      .rep_run_i       (rep_run),
+      .rep_cmp_mask_i  (rep_cmp_mask),
+      .rep_run_ack_o   (rep_run_ack),
       .post_busy_o     (post_busy),
       .post_fail_o     (post_fail),
       .post_done_evt_o (post_done_evt),
       .mem_ready_o     (mem_ready),
       .wait_release_o  (wait_release),
       .sw_busy_o       (sw_busy),
-      .start_ok_o      (start_ok)
+      .start_ok_o      (start_ok),
+      .dropped_o       (dropped),
+      .sw_end_o        (sw_end),
+      .sw_empty_o      (sw_empty),
+      .sw_end_aborted_o(sw_end_aborted)
   );
 
   assign mem_ready_o = mem_ready;
@@ -435,6 +547,10 @@ module cmb_top
   end
 
   // transparent tester
+  // a software TARGET_GO goes first, the scheduler's waits for a free cycle
+  assign tt_target_go = regs_sw.tt_target_go | ecc_target_go;
+  assign tt_target    = regs_sw.tt_target_go ? regs_sw.tt_target : ecc_target;
+
   assign tt_block = march_mode[NH-1:0] | hold_mask[NH-1:0] | macro_fenced[NH-1:0];
 
   always_comb begin
@@ -445,36 +561,37 @@ module cmb_top
   cmb_transparent #(
       .CFG(CFG)
   ) u_transparent (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .sweep_i     (regs_sw.tt_sweep),
-      .target_i    (regs_sw.tt_target),
-      .target_go_i (regs_sw.tt_target_go),
-      .lo_i        (regs_sw.tt_lo[HAW-1:0]),
-      .hi_i        (regs_sw.tt_hi[HAW-1:0]),
-      .mem_ready_i (mem_ready),
-      .block_i     (tt_block),
-      .sel_o       (tt_sel),
-      .tt_start_o  (tt_start),
-      .tt_addr_o   (tt_addr),
-      .tt_last_o   (tt_last),
-      .tt_stop_o   (tt_stop),
-      .tt_idle_i   (tt_idle),
-      .tt_done_i   (tt_done),
-      .tt_skip_i   (tt_skip),
-      .tt_fail_i   (tt_fail),
-      .tt_rec_i    (tt_rec),
-      .active_o    (tt_active),
-      .macro_o     (tt_macro),
-      .word_o      (tt_word),
-      .passes_o    (tt_passes),
-      .skips_o     (tt_skips),
-      .fails_o     (tt_fails),
-      .fail_evt_o  (tt_fail_evt),
-      .pass_evt_o  (tt_pass_evt),
-      .rec_o       (tt_lane_rec),
-      .pass_start_o(tt_pass_start),
-      .rec_macro_o (tt_lane_macro)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sweep_i          (regs_sw.tt_sweep),
+      .target_i         (tt_target),
+      .target_go_i      (tt_target_go),
+      .target_pending_o (tt_target_pending),
+      .lo_i             (regs_sw.tt_lo[HAW-1:0]),
+      .hi_i             (regs_sw.tt_hi[HAW-1:0]),
+      .mem_ready_i      (mem_ready),
+      .block_i          (tt_block),
+      .sel_o            (tt_sel),
+      .tt_start_o       (tt_start),
+      .tt_addr_o        (tt_addr),
+      .tt_last_o        (tt_last),
+      .tt_stop_o        (tt_stop),
+      .tt_idle_i        (tt_idle),
+      .tt_done_i        (tt_done),
+      .tt_skip_i        (tt_skip),
+      .tt_fail_i        (tt_fail),
+      .tt_rec_i         (tt_rec),
+      .active_o         (tt_active),
+      .macro_o          (tt_macro),
+      .word_o           (tt_word),
+      .passes_o         (tt_passes),
+      .skips_o          (tt_skips),
+      .fails_o          (tt_fails),
+      .fail_evt_o       (tt_fail_evt),
+      .pass_evt_o       (tt_pass_evt),
+      .rec_o            (tt_lane_rec),
+      .pass_start_o     (tt_pass_start),
+      .rec_macro_o      (tt_lane_macro)
   );
 
   // redundancy analysis of logical runs to completion
@@ -490,9 +607,10 @@ module cmb_top
       .run_done_i     (march_done),
       .run_aborted_i  (march_done && march_aborted && march_software),
       .remap_i        (remap),
-      .defect_we_i    (1'b0),
-      .defect_macro_i ('0),
-      .defect_i       ('0),
+      .pend_i         (pend),
+      .defect_we_i    (defect_we),
+      .defect_macro_i (defect_macro),
+      .defect_i       (defect_wdata),
       .tt_pass_start_i(tt_pass_start),
       .tt_macro_i     (tt_macro),
       .tt_rec_i       (tt_lane_rec),
@@ -500,6 +618,8 @@ module cmb_top
       .defect_o       (defect),
       .busy_o         (ana_busy),
       .ana_o          (ana),
+      .ana_we_o       (ana_we),
+      .ana_seeded_o   (ana_seeded),
       .proposal_o     (proposal)
   );
 
@@ -510,6 +630,9 @@ module cmb_top
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .ana_i         (ana),
+      .ana_we_i      (ana_we),
+      .ana_seeded_i  (ana_seeded),
+      .rep_unrep_i   (rep_unrep),
       .fence_set_we_i(regs_sw.fence_set_we),
       .fence_set_i   (regs_sw.fence_set),
       .fence_clr_we_i(regs_sw.fence_clr_we),
@@ -682,11 +805,6 @@ module cmb_top
     assign mem_huff_wdata_o[i] = mem.data;
   end
 
-  // quiesce, not built yet
-  assign qsc_req_o     = 1'b0;
-  assign qsc_streams_o = '0;
-  assign qsc_tables_o  = 1'b0;
-
 `ifndef SYNTHESIS
   // assertions
   a_ready_stays :
@@ -709,8 +827,6 @@ module cmb_top
   a_tt_record_macro :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    tt_lane_rec.fail |-> tt_lane_macro == tt_macro);
-  a_quiesce_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !qsc_req_o);
 `endif
 
 endmodule
