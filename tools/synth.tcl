@@ -6,9 +6,12 @@ set libs [lrange $argv 4 end]
 set units {
   collar      {g_hist* g_hash* g_huff*}
   march       {u_march.*}
-  access_regs {u_access.* u_regs.*}
+  transparent {u_transparent.*}
+  analyzer    {u_bira.*}
   repair      {u_repair.*}
   sched       {u_sched.*}
+  fault       {u_fault.*}
+  access_regs {u_access.* u_regs.*}
 }
 
 # functional paths through the collars, engine and macro ports
