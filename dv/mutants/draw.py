@@ -608,7 +608,10 @@ def main():
     quota = {(args.unit, "control"): control, (args.unit, "data"): args.add - control}
     by_key = {f"{r['file']}:{r['line']}": r for r in pool}
     order = shuffle(list(by_key), args.seed, f"draw:{draw}")
-    first_id = 1 + max([int(r["id"][1:]) for r in rows] + [0])
+    # ids of removed rows are never given out again
+    removed = [int(m.group(1)) for c in comments for m in re.finditer(r"\bm(\d+)\b", c)
+               if re.search(r"\bremoved\b", c)]
+    first_id = 1 + max([int(r["id"][1:]) for r in rows] + removed + [0])
     new_rows = make_rows(walk(order, quota, by_key), first_id, args.seed, draw)
     comments.append(f"# draw {draw}: --seed {args.seed} --add {args.add} --unit {args.unit}")
     write_table(args.table, comments, rows + new_rows)
