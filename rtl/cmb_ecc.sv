@@ -34,10 +34,6 @@ module cmb_ecc #(
   localparam logic [7:0] CNT_MAX = 8'hFF;
   localparam logic [NM-1:0] TABLE_MASK = {NM{1'b1}} << NH;
 
-  function automatic logic [HIDX_W-1:0] next_hist(logic [HIDX_W-1:0] idx);
-    return (32'(idx) == NH - 1) ? '0 : idx + 1'b1;
-  endfunction
-
   logic [NM-1:0][7:0] cnt_q;
   logic [NM-1:0] trig_q;
   logic [NM-1:0] serve_q;
@@ -130,19 +126,28 @@ module cmb_ecc #(
     end
   end
 
-  // next triggered history macro after the last served
+  // next triggered history macro after the last served: the lowest one above
+  // the last, else the lowest of all, each found by isolating the lowest set bit
   always_comb begin
-    logic [HIDX_W-1:0] idx;
-    idx        = last_q;
-    pick       = '0;
-    pick_found = 1'b0;
-    for (int unsigned k = 0; k < NH; k++) begin
-      idx = next_hist(idx);
-      if (!pick_found && eligible_hist[idx]) begin
-        pick       = idx;
-        pick_found = 1'b1;
+    logic [PADDED-1:0] above;
+    logic [PADDED-1:0] upper;
+    logic [PADDED-1:0] lowest;
+    for (int unsigned k = 0; k < PADDED; k++) begin
+      above[k] = k > 32'(last_q);
+    end
+    upper = eligible_hist & above;
+    if (upper != '0) begin
+      lowest = upper & (~upper + PADDED'(1));
+    end else begin
+      lowest = eligible_hist & (~eligible_hist + PADDED'(1));
+    end
+    pick = '0;
+    for (int unsigned k = 0; k < PADDED; k++) begin
+      if (lowest[k]) begin
+        pick = pick | HIDX_W'(k);
       end
     end
+    pick_found = eligible_hist != '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
