@@ -87,6 +87,12 @@ FENCE = 0x380
 FENCE_SET = 0x384
 FENCE_CLR = 0x388
 MCE = 0x38C
+QSC_TIMEOUT = 0x3A0
+SLICE_PERIOD = 0x3A4
+ECC_THRESH = 0x3A8
+DROPPED = 0x3AC
+ECC_CNT0 = 0x400
+ORIGIN0 = 0x480
 
 REG_ID_VALUE = 0x434D4201
 
@@ -123,8 +129,21 @@ EV_PROTO_ERR = 1 << 5
 EV_FUSE_ERR = 1 << 6
 EV_TT_FAIL = 1 << 7
 EV_TT_PASS = 1 << 8
+EV_REPAIR = 1 << 9
+EV_ECC = 1 << 10
 EV_FENCE = 1 << 11
-EVENT_BITS = 0x9FF
+EV_QSC_TIMEOUT = 1 << 12
+EVENT_BITS = 0x1FFF
+
+# ORIGIN bits
+OR_ROW0 = 1 << 0
+OR_ROW1 = 1 << 1
+OR_COL = 1 << 2
+OR_PENDING = 1 << 4
+OR_UNREPAIRABLE = 1 << 5
+
+# cycles of the repair flow beyond its runs: launch, run end and analysis
+REPAIR_STEP = 8 + 32 + 64
 
 NUM_STREAMS = 8
 ALL_STREAMS = (1 << NUM_STREAMS) - 1
@@ -368,15 +387,19 @@ class Macro:
         mask, _ = self.stuck.get(row, (0, 0))
         after = (after & ~mask) | (before & mask)
         self.cells[row] = after
-        if row in self.unknown and not (rise or fall):
+        was_unknown = row in self.unknown
+        if was_unknown and not (rise or fall):
             self.unknown.discard(row)
         for abit, vrow, vbit, trigger, effect in self.couplings.get(row, ()):
             was = before >> abit & 1
             now = after >> abit & 1
+            if was_unknown:
+                # the old contents may or may not have made the transition
+                if now == (0 if trigger else 1):
+                    self.unknown.add(vrow)
+                continue
             if (was, now) != ((1, 0) if trigger else (0, 1)):
                 continue
-            if row in self.unknown:
-                self.unknown.add(vrow)
             if effect == 0:
                 self.cells[vrow] ^= 1 << vbit
             elif effect == 1:
@@ -581,6 +604,10 @@ class Model:
         self.post_budget = 0
         self.retry_pulses = [0] * NUM_STREAMS
         self.engine_busy = set()
+        self.live = 0
+        self.qsc_withhold = False
+        self.repair_log = []
+        self.powered = False
         self.reset_state()
 
     # state at rst_ni
@@ -612,9 +639,29 @@ class Model:
         self.pending = None
         for macro in self.macros:
             macro.repair = Repair()
+        self.reset_repair()
         self.reset_analysis()
         self.reset_transparent()
         self.reset_fences()
+
+    def reset_repair(self):
+        n = self.cfg.num_macros
+        self.qsc_timeout = 1024
+        self.slice_period = 0
+        self.ecc_thresh = 16
+        self.dropped = 0
+        self.ecc_cnt = [0] * n
+        self.ecc_trigger = [False] * n
+        self.origin = [0] * n
+        self.origin_maybe = [0] * n     # ORIGIN bits the specification leaves open
+        self.pending_repair = [None] * n
+        self.reanalyze_first = [False] * n
+        self.repair_exact = [False] * n
+        self.release_waiting = False
+        self.repairing = False
+        self.spare_tested = [set() for _ in range(n)]
+        self.repair_cycles = 0
+        self.post_repaired = set()
 
     def reset_fences(self):
         self.fence = 0
@@ -629,6 +676,7 @@ class Model:
         self.defects = [None] * n
         self.analysis_log = []
         self.ana_unknown = {}      # macro: (ANA, PROPOSAL) a pass may have left, or None
+        self.repair_unknown = set()     # macros a pass may have repaired at any time
         self.tt_maybe_fence = set()
 
     def reset_transparent(self):
@@ -649,6 +697,9 @@ class Model:
         running. boot() completes the fuse load and POST."""
         if self.pending is not None:
             self._forget_run(self.pending)
+        if self.powered:
+            self.void_contents()
+        self.powered = True
         self.reset_state()
         budget = self.post_budget
         if budget == 0 or budget > self.cfg.max_active:
@@ -656,6 +707,15 @@ class Model:
         self.regs[BUDGET] = budget
         self.fuse_busy = True
         self.post_busy = bool(self.post_en)
+
+    def void_contents(self):
+        """The macro contents are scratch across rst_ni. The macro models start at zero,
+        so only a reset after the first one voids them. Spare rows keep their
+        contents unless the transparent tester may have left one complemented."""
+        for macro in self.macros:
+            macro.unknown = set(range(macro.depth))
+            if self.tt_running and macro.index < self.cfg.num_hist:
+                macro.spare_unknown = [True, True]
 
     def boot(self):
         self.fuse_load()
@@ -688,12 +748,198 @@ class Model:
             self.analyze(wave, result)
             if result.fails:
                 self.post_fail = True
+        self.post_repaired = set(self.repairs_due())
+        self.repair_cycles = self.carry_out_all()
         self.event |= EV_POST_DONE | (EV_POST_FAIL if self.post_fail else 0)
         self.mem_ready = True
 
     def post_cycles(self, budget=None):
         return sum(10 * max(self.cfg.depth(m) for m in wave)
                    for wave in self.post_waves(budget))
+
+    # repair flow
+
+    def carry_out_all(self, macros=None):
+        """Pending repairs of the macros (all by default), lowest index first;
+        returns the cycles of their runs with the step overheads."""
+        cycles = 0
+        for m in range(self.cfg.num_macros) if macros is None else sorted(macros):
+            if self.pending_repair[m] is not None:
+                cycles += self.carry_out(m)
+        return cycles
+
+    def _repair_run(self, m, phys, lo, hi, cmp_mask=0):
+        macro = self.macros[m]
+        fails = march_macro(macro, MARCH_CM, phys, lo, hi, cmp_mask)
+        count = min(len(fails), 255)
+        self.fail_cnt[m] = count
+        self.fail_cnt_range.pop(m, None)
+        self.macro_fail_unknown &= ~(1 << m)
+        if fails:
+            self.macro_fail |= 1 << m
+        else:
+            self.macro_fail &= ~(1 << m)
+        return fails, 10 * (hi - lo + 1) + REPAIR_STEP
+
+    def _repair_analysis(self, m):
+        macro = self.macros[m]
+        fails, cycles = self._repair_run(m, False, 0, macro.depth - 1)
+        import cmb_bira_model as bm
+        records = [bm.Rec(f.seq, f.elem, f.opi, f.row, f.col, f.multi) for f in fails]
+        self._allocate(m, records, True, carrying=True)
+        return self.ana[m] & 3, cycles
+
+    def _spare_test(self, m):
+        """Tests the used spares not tested since reset; returns whether a bad cell
+        the defect record did not hold was found, and the cycles."""
+        import cmb_bira_model as bm
+        macro = self.macros[m]
+        state = Repair.from_word(self.pending_repair[m])
+        now = macro.repair
+        used = set()
+        if state.row0_valid and (state.row0_valid, state.row0) != (now.row0_valid, now.row0):
+            used.add("row0")
+        if state.row1_valid and (state.row1_valid, state.row1) != (now.row1_valid, now.row1):
+            used.add("row1")
+        if state.col_valid and (state.col_valid, state.col) != (now.col_valid, now.col):
+            used.add("col")
+        untested = used - self.spare_tested[m]
+        if self.defects[m] is None:
+            self.defects[m] = bm.Defects()
+        record = self.defects[m]
+        before = record.word()
+        cycles = 0
+        depth, width = macro.depth, macro.width
+        row_cols = [set(), set()]
+        row_many = [False, False]
+        col_rows = set()
+        if untested & {"row0", "row1"}:
+            fails, spent = self._repair_run(m, True, depth, depth + 1)
+            cycles += spent
+            for f in fails:
+                row_cols[f.row - depth].add(f.col)
+                row_many[f.row - depth] |= f.multi
+            self.spare_tested[m] |= {"row0", "row1"}
+        if "col" in untested:
+            fails, spent = self._repair_run(m, True, 0, depth + 1, ones(width))
+            cycles += spent
+            for f in fails:
+                if f.row < depth:
+                    col_rows.add(f.row)
+                else:
+                    row_cols[f.row - depth].add(width)
+            self.spare_tested[m].add("col")
+        for k in (0, 1):
+            if row_cols[k]:
+                known, many = record.row_known(k)
+                cols = known | row_cols[k]
+                first = record.row_col[k] if record.row_bad[k] else min(row_cols[k])
+                record.row_bad[k] = 1
+                record.row_col[k] = first
+                record.row_many[k] = int(many or row_many[k] or len(cols) > 1)
+        if col_rows:
+            rows = {record.col_row[i] for i in (0, 1) if record.col_bad[i]} | col_rows
+            many = record.col_many
+            record.set_spare_col(rows)
+            record.col_many = int(many or len(rows) > 2)
+        return record.word() != before, cycles
+
+    def carry_out(self, m):
+        """The repair steps of one macro: spare test, re-analysis, apply, retest.
+        A repair left by a seeded lane that ended unrepairable starts with the
+        re-analysis."""
+        cycles = 0
+        applied = 0
+        reanalyses = 0
+        log = []
+        found = self.reanalyze_first[m]
+        self.reanalyze_first[m] = False
+        while True:
+            if not found:
+                found, spent = self._spare_test(m)
+                cycles += spent
+            if found:
+                found = False
+                reanalyses += 1
+                if reanalyses > 2:
+                    raise ModelError(f"macro {m}: the repair would need a third re-analysis, "
+                                     "which the specification does not allow for")
+                verdict, spent = self._repair_analysis(m)
+                cycles += spent
+                log.append(f"reanalysis {verdict}")
+                if verdict == VERDICT_UNREPAIRABLE:
+                    self.make_unrepairable(m)
+                    break
+                if verdict == VERDICT_CLEAN:
+                    self._drop_pending(m)
+                    break
+                continue
+            self._apply(m)
+            applied += 1
+            log.append(f"apply {self.macros[m].repair.word():08x}")
+            verdict, spent = self._repair_analysis(m)
+            cycles += spent
+            log.append(f"retest {verdict}")
+            if verdict == VERDICT_CLEAN:
+                self.origin[m] &= ~OR_UNREPAIRABLE
+                self.origin_maybe[m] &= ~OR_UNREPAIRABLE
+                break
+            if verdict == VERDICT_REPAIR and applied == 1:
+                continue
+            self.make_unrepairable(m)
+            break
+        self.repair_log.append((m, log))
+        return cycles
+
+    def _apply(self, m):
+        macro = self.macros[m]
+        old = macro.repair
+        new = Repair.from_word(self.pending_repair[m])
+        if (old.row0_valid, old.row0) != (new.row0_valid, new.row0):
+            self.origin[m] |= OR_ROW0
+        if (old.row1_valid, old.row1) != (new.row1_valid, new.row1):
+            self.origin[m] |= OR_ROW1
+        if (old.col_valid, old.col) != (new.col_valid, new.col):
+            self.origin[m] |= OR_COL
+        self._set_repair(m, new)
+        self._drop_pending(m)
+        self.event |= EV_REPAIR
+
+    def _set_repair(self, m, state):
+        # the cells keep their contents, and reads follow the new remap
+        self.macros[m].repair = Repair.from_word(state.word())
+        self.repair_exact[m] = True
+
+    def _drop_pending(self, m):
+        self.pending_repair[m] = None
+        self.reanalyze_first[m] = False
+        self.origin[m] &= ~OR_PENDING
+
+    def make_unrepairable(self, m):
+        self._drop_pending(m)
+        self.origin[m] |= OR_UNREPAIRABLE
+        self.unrepairable(m)
+
+    def window_macros(self, streams, tables):
+        found = [m for m in range(self.cfg.num_hist)
+                 if streams >> self.cfg.stream(m) & 1 and not self.live >> self.cfg.stream(m) & 1]
+        if tables:
+            found += list(range(self.cfg.num_hist, self.cfg.num_macros))
+        return found
+
+    def repairs_due(self):
+        return [m for m in range(self.cfg.num_macros) if self.pending_repair[m] is not None]
+
+    def ecc_event(self, m, correctable=True):
+        """One ECC event; returns whether it set the macro's trigger."""
+        if correctable:
+            self.ecc_cnt[m] = min(self.ecc_cnt[m] + 1, 255)
+            if not self.ecc_thresh or self.ecc_cnt[m] < self.ecc_thresh:
+                return False
+            self.ecc_cnt[m] = 0
+        self.ecc_trigger[m] = True
+        self.event |= EV_ECC
+        return True
 
     # March runs
 
@@ -750,7 +996,26 @@ class Model:
             if self.fenced(m):
                 self.tt_maybe_fence.discard(m)
 
-    def _allocate(self, m, records, record_defects, transparent=False):
+    def _seeded_lane(self, m, records, carrying):
+        """Lane of a macro whose pending repair, other than the one being carried
+        out, starts its differing lines as must-repair."""
+        import cmb_bira_model as bm
+        lane = bm.Lane()
+        pending = self.pending_repair[m]
+        if pending is not None and not carrying:
+            state = Repair.from_word(pending)
+            now = self.macros[m].repair
+            for valid, row, old in ((state.row0_valid, state.row0, (now.row0_valid, now.row0)),
+                                    (state.row1_valid, state.row1, (now.row1_valid, now.row1))):
+                if valid and (valid, row) != old:
+                    lane.must_rows.add(row)
+            if state.col_valid and (state.col_valid, state.col) != (now.col_valid, now.col):
+                lane.must_cols.add(state.col)
+        for rec in records:
+            lane.push(rec.row, rec.col, rec.multi)
+        return lane
+
+    def _allocate(self, m, records, record_defects, transparent=False, carrying=False):
         import cmb_bira_model as bm
         macro = self.macros[m]
         if self.defects[m] is None:
@@ -758,14 +1023,28 @@ class Model:
         fm = bm.FaultMap(m, self.cfg.kind(m), macro.depth, macro.width,
                          repair=Repair.from_word(macro.repair.word()),
                          defects=self.defects[m])
-        ref = bm.reference(fm, records)
-        lane = bm.lane_of(records)
+        seeded = self.pending_repair[m] is not None and not carrying
+        lane = self._seeded_lane(m, records, carrying)
+        ref = bm.allocate(fm, lane, records)
+        ref.defects = bm.defects_after(fm, records)
         if len(lane.must_rows) > 2 or len(lane.must_cols) > 1:
             ref.verdict, ref.overflow, ref.new_spares = bm.VERDICT_UNREPAIRABLE, True, 0
         self.ana[m] = ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3
         state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
         self.proposal[m] = bm.canonical(state)
-        if ref.verdict == VERDICT_UNREPAIRABLE:
+        if ref.verdict == VERDICT_REPAIR:
+            self.pending_repair[m] = self.proposal[m]
+            self.reanalyze_first[m] = False
+            self.origin[m] |= OR_PENDING
+        if ref.verdict == VERDICT_UNREPAIRABLE and seeded:
+            # the seeded lines may be what leaves no solution, so the repair stays;
+            # whether ORIGIN.UNREPAIRABLE follows such a verdict is left open
+            self.reanalyze_first[m] = True
+            self.origin_maybe[m] |= OR_UNREPAIRABLE
+        elif ref.verdict == VERDICT_UNREPAIRABLE:
+            if not carrying:
+                self._drop_pending(m)
+                self.origin[m] |= OR_UNREPAIRABLE
             self.unrepairable(m, transparent)
         if record_defects:
             self.defects[m] = ref.defects
@@ -823,17 +1102,82 @@ class Model:
         cmp_mask = (self.regs[CMP_MASK2] << 64 | self.regs[CMP_MASK1] << 32
                     | self.regs[CMP_MASK0])
         stop = bool(cfg & STOP_ON_FAIL)
+        self.dropped = 0
+        window = None
+        if self.mem_ready:
+            streams = 0
+            for m in macros:
+                if m < self.cfg.num_hist:
+                    streams |= 1 << self.cfg.stream(m)
+            tables = any(m >= self.cfg.num_hist for m in macros)
+            window = (streams, tables)
+            if not self.qsc_withhold:
+                for m in macros:
+                    if m < self.cfg.num_hist and self.live >> self.cfg.stream(m) & 1:
+                        self.dropped |= 1 << m
+                macros = [m for m in macros if not self.dropped >> m & 1]
+                if macros:
+                    span = (max(self.cfg.depth(m) for m in macros)
+                            + (2 if phys else 0))
+                    hi = min(self.regs[ADDR_HI], span - 1)
+                    if lo > hi:
+                        raise ModelError("ADDR_LO lies beyond the rows of the remaining "
+                                         "macros, which the specification leaves open")
+        launched = bool(macros) and not (window is not None and self.qsc_withhold)
+        self.run_busy = True
+        if not launched:
+            self.pending = {"macros": [], "phys": phys, "lo": lo, "hi": hi,
+                            "result": RunResult(0, [], 0), "stop": stop, "analyzed": False,
+                            "launched": False, "window": window,
+                            "timeout": window is not None and self.qsc_withhold}
+            return self.pending["result"]
         result = self.march(macros, elems, phys, lo, hi, cmp_mask, stop,
                             self.regs[SKIP], False)
-        self.run_busy = True
         self.capture = None
         analyzed = not phys and not stop
         if analyzed:
             for m in macros:
                 self.ana[m] = 0
         self.pending = {"macros": macros, "phys": phys, "lo": lo, "hi": hi,
-                        "result": result, "stop": stop, "analyzed": analyzed}
+                        "result": result, "stop": stop, "analyzed": analyzed,
+                        "launched": True, "window": window, "timeout": False}
         return result
+
+    def _end_unlaunched(self, run, aborted):
+        """A run that launched nothing ends with zero results and the capture kept."""
+        self.run_aborted = aborted or run["timeout"]
+        self.run_stopped = False
+        self.run_fail = False
+        self.run_fails = 0
+        self.event |= EV_RUN_DONE
+        if run["timeout"] and not aborted:
+            self.event |= EV_QSC_TIMEOUT
+        return run["result"]
+
+    def window_run(self, streams, tables):
+        """A slice or table test: March C- over the window's macros as one analyzed
+        automatic run, then the window's repairs. Returns the cycles of the run and
+        of the repairs."""
+        macros = self.window_macros(streams, tables)
+        if not macros:
+            return 0
+        hi = max(self.cfg.depth(m) for m in macros) - 1
+        result = self.march(macros, MARCH_CM, False, 0, hi, 0, False, 0, True)
+        for m in macros:
+            self.ana[m] = 0
+        self._apply_counts(macros, result)
+        self.analyze(macros, result)
+        for m in macros:
+            if m >= self.cfg.num_hist:
+                self.ecc_trigger[m] = False
+        return 10 * (hi + 1) + REPAIR_STEP + self.carry_out_all(macros)
+
+    def _window_repairs(self, run):
+        """Pending repairs of the window's macros, or of every macro before mem_ready."""
+        if run["window"] is None:
+            self.repair_cycles = self.carry_out_all()
+        else:
+            self.repair_cycles = self.carry_out_all(self.window_macros(*run["window"]))
 
     def finish_run(self, aborted=False):
         """The software run has ended (seen by the test through STATUS)."""
@@ -841,6 +1185,9 @@ class Model:
         self.pending = None
         result = run["result"]
         self.run_busy = False
+        self.repair_cycles = 0
+        if not run["launched"]:
+            return self._end_unlaunched(run, aborted)
         if aborted:
             # only fault-free runs are aborted in the tests, so nothing failed
             if result.fails:
@@ -855,6 +1202,8 @@ class Model:
             for m in run["macros"]:
                 self.fail_cnt[m] = 0
                 self.macro_fail &= ~(1 << m)
+            self._window_repairs(run)
+            self._take_release()
             return result
         self._apply_counts(run["macros"], result)
         if run["analyzed"]:
@@ -868,7 +1217,20 @@ class Model:
         if result.stopped:
             self._forget_run(run)
         self.event |= EV_RUN_DONE | (EV_RUN_FAIL if self.run_fail else 0)
+        self._window_repairs(run)
+        self._take_release()
         return result
+
+    def _take_release(self):
+        """A RELEASE written during a software run is taken once the run, the
+        analyzer and the repairs have ended."""
+        if not self.release_waiting:
+            return
+        self.release_waiting = False
+        self.repair_cycles += self.carry_out_all()
+        self.wait_release = False
+        self.mem_ready = True
+        self.event |= EV_POST_DONE
 
     # engine accesses
 
@@ -923,12 +1285,17 @@ class Model:
                 or PROPOSAL0 <= addr < PROPOSAL0 + 4 * n
                 or TT_CTRL <= addr <= TT_STATUS
                 or FENCE <= addr <= MCE
+                or QSC_TIMEOUT <= addr <= DROPPED
+                or ECC_CNT0 <= addr < ECC_CNT0 + 4 * n
+                or ORIGIN0 <= addr < ORIGIN0 + 4 * n
                 or TT_COUNT0 <= addr < TT_COUNT0 + 4 * self.cfg.num_hist)
 
     def writable(self, addr):
         return addr in (CTRL, RUN_CFG, EVENT, IRQ_EN, BUDGET, MASK, SKIP, ADDR_LO, ADDR_HI,
                         CMP_MASK0, CMP_MASK1, CMP_MASK2, PROTO_ERR, TT_CTRL, TT_LO,
-                        TT_HI, FENCE_SET, FENCE_CLR, MCE) or PROG0 <= addr < PROG0 + 64
+                        TT_HI, FENCE_SET, FENCE_CLR, MCE, QSC_TIMEOUT, SLICE_PERIOD,
+                        ECC_THRESH) or PROG0 <= addr < PROG0 + 64 \
+            or REPAIR0 <= addr < REPAIR0 + 4 * self.cfg.num_macros
 
     def read(self, addr):
         """Expected result of a register read."""
@@ -988,6 +1355,22 @@ class Model:
                 care &= ~(self.settle["fence"] ^ self.fence)
         elif addr in (FENCE_SET, FENCE_CLR):
             value = 0
+        elif addr == QSC_TIMEOUT:
+            value = self.qsc_timeout
+        elif addr == SLICE_PERIOD:
+            value = self.slice_period
+        elif addr == ECC_THRESH:
+            value = self.ecc_thresh
+        elif addr == DROPPED:
+            value = self.dropped
+        elif ORIGIN0 <= addr < ORIGIN0 + 4 * self.cfg.num_macros:
+            m = (addr - ORIGIN0) >> 2
+            value = self.origin[m]
+            care &= ~self.origin_maybe[m]
+            if m in self.repair_unknown:
+                care = 0
+        elif ECC_CNT0 <= addr < ECC_CNT0 + 4 * self.cfg.num_macros:
+            value = self.ecc_cnt[(addr - ECC_CNT0) >> 2]
         elif addr == MCE:
             self._no_maybe_fence("MCE")
             value = int(self.mce)
@@ -1026,7 +1409,10 @@ class Model:
             m = (addr - REPAIR0) >> 2
             value = self.macros[m].repair.word()
             word, err = self.fuse_words[m]
-            care = repair_check_mask(word, err)
+            if not self.repair_exact[m]:
+                care = repair_check_mask(word, err)
+            if m in self.repair_unknown:
+                care = 0
         return Expect(value & care, care, 0)
 
     @staticmethod
@@ -1058,7 +1444,10 @@ class Model:
                 self.start_run()
             if data & ABORT and busy:
                 self.finish_run(aborted=True)
-            if data & RELEASE and self.wait_release:
+            if data & RELEASE and self.wait_release and self.run_busy:
+                self.release_waiting = True
+            elif data & RELEASE and self.wait_release:
+                self.repair_cycles = self.carry_out_all()
                 self.wait_release = False
                 self.mem_ready = True
                 self.event |= EV_POST_DONE
@@ -1089,6 +1478,33 @@ class Model:
             return 0
         if addr == IRQ_EN:
             self.regs[IRQ_EN] = data & EVENT_BITS
+            return 0
+        if addr == QSC_TIMEOUT:
+            self.qsc_timeout = data & 0xFFFF
+            return 0
+        if addr == SLICE_PERIOD:
+            self.slice_period = data & ones(24)
+            return 0
+        if addr == ECC_THRESH:
+            self.ecc_thresh = data & 0xFF
+            return 0
+        if REPAIR0 <= addr < REPAIR0 + 4 * self.cfg.num_macros:
+            m = (addr - REPAIR0) >> 2
+            macro = self.macros[m]
+            state, dropped = fuse_check(data, 0, macro.depth, macro.width)
+            if not self.wait_release or dropped or self.run_busy or self.repairing:
+                return self._reject()
+            old = macro.repair
+            for bit, before, after in ((OR_ROW0, (old.row0_valid, old.row0),
+                                        (state.row0_valid, state.row0)),
+                                       (OR_ROW1, (old.row1_valid, old.row1),
+                                        (state.row1_valid, state.row1)),
+                                       (OR_COL, (old.col_valid, old.col),
+                                        (state.col_valid, state.col))):
+                if before != after:
+                    self.origin[m] |= bit
+            self._set_repair(m, Repair.from_word(data))
+            self._drop_pending(m)
             return 0
         if addr == TT_CTRL:
             self.tt_ctrl = data & (TT_SWEEP | 0x1F << 4)
@@ -1212,6 +1628,8 @@ class Model:
             ref.verdict, ref.overflow, ref.new_spares = VERDICT_UNREPAIRABLE, True, 0
         if ref.verdict == VERDICT_UNREPAIRABLE:
             self.tt_maybe_fence.add(m)
+        if ref.verdict == VERDICT_REPAIR:
+            self.repair_unknown.add(m)
         state = ref.proposal if ref.verdict == VERDICT_REPAIR else macro.repair
         result = (ref.verdict | int(ref.overflow) << 2 | ref.new_spares << 3,
                   bm.canonical(state))
@@ -1256,6 +1674,7 @@ class Model:
                 fails.append(found)
         self.tt_passes[m] += 1
         self.tt_fails[m] += len(fails)
+        self.ecc_trigger[m] = False
         self.event |= EV_TT_PASS
         if fails:
             self.event |= EV_TT_FAIL

@@ -31,6 +31,10 @@ FENCE_LATENCY = ANALYSIS_LATENCY + 2
 # a history macro under transparent test is fenced at the end of its word
 TT_WORD_END = 32
 
+# cycles from a request to the grant under the testbench's default scheduler
+QSC_SLACK = 16
+QSC_TIMEOUT_RESET = 1024
+
 
 class Tap:
     """State of the SIB network as the test has left it."""
@@ -74,6 +78,7 @@ class Test:
                         "seed": 1}
         self.booted = False
         self.post_running = False
+        self.qsc_fresh = True
 
     # output
 
@@ -137,6 +142,11 @@ class Test:
 
     def reset(self, cycles=4):
         """Pulse rst_ni; the testbench stops the engine traffic at the assertion."""
+        self._reset_model()
+        self.emit("rst", cycles)
+        self.emit("qsctmo", QSC_TIMEOUT_RESET)
+
+    def _reset_model(self):
         if self.post_running:
             for macro in self.model.macros:
                 macro.forget(range(macro.depth))
@@ -144,7 +154,38 @@ class Test:
         self.model.reset()
         self.booted = False
         self.traffic_on.clear()
-        self.emit("rst", cycles)
+        self.qsc_fresh = True
+
+    def reset_accesses(self, addr, data=0, write=False, tap_addr=cm.SKIP, tap_data=0,
+                       first=None, pre=4, cycles=40):
+        """rst_ni alone in mid-traffic: a TAP access launched pre cycles before the
+        assertion (first is (addr, data, write) or None), then an APB access and the
+        Update-DR of a TAP write in the first cycle after the release. The in-flight
+        access is lost with the reset or aborted, and the late one is refused while
+        target-ready is still low."""
+        self.tap_setup(True, True, False)
+        places, length = self.tap.layout()
+        sibs = 1 << places["sib_status"] | 1 << places["sib_access"]
+        first_len, first_din = 0, 0
+        if first is not None:
+            f_addr, f_data, f_write = first
+            first_len = length
+            first_din = sibs | (1 | int(f_write) << 1 | (f_addr >> 2 & 0x3FF) << 2
+                                | (f_data & ones(32)) << 12) << places["access"]
+            self.tap.last_addr = f_addr >> 2 & 0x3FF
+        din = sibs | (1 | 1 << 1 | (tap_addr >> 2 & 0x3FF) << 2
+                      | (tap_data & ones(32)) << 12) << places["access"]
+        self._reset_model()
+        if write:
+            err = self.model.write(addr, data)
+            value, care = 0, 0
+        else:
+            exp = self.model.read(addr)
+            err, value, care = exp.err, exp.value & exp.care, exp.care
+        self.tap.acc_err = True
+        self.emit("rstacc", pre, cycles, first_len, first_din, length, din, int(write), addr,
+                  data & ones(32), err, value, care)
+        self.emit("qsctmo", QSC_TIMEOUT_RESET)
 
     def boot(self, report=False, limit=None):
         """Wait for the end of the fuse load and of POST."""
@@ -152,17 +193,100 @@ class Test:
         fuse_cycles = 64 * model.cfg.num_macros + 200
         if model.post_en:
             post = model.post_cycles()
+            model.boot()
+            if model.repair_log:
+                self.repair_notes()
             if limit is None:
-                limit = max(POST_REQUIREMENT, post * 11 // 10) + fuse_cycles
+                limit = (max(POST_REQUIREMENT, post * 11 // 10) + fuse_cycles
+                         + model.repair_cycles * 11 // 10)
             self.emit("ready", limit, int(report))
         else:
             self.poll(cm.STATUS, cm.ST_WAIT_RELEASE, cm.ST_WAIT_RELEASE, fuse_cycles)
-        model.boot()
+            model.boot()
         self.booted = True
         self.post_running = False
 
     def release(self):
         self.write(cm.CTRL, cm.RELEASE)
+        self.repair_wait()
+
+    def repair_notes(self):
+        for m, steps in self.model.repair_log:
+            self.note(f"repair of macro {m}: " + ", ".join(steps))
+        self.model.repair_log.clear()
+
+    def repair_wait(self):
+        """Wait out the repairs the model carried out, bounded by their runs."""
+        model = self.model
+        if not model.repair_cycles:
+            return
+        self.repair_notes()
+        slack = self.grant_slack() if model.mem_ready else 0
+        self.emit("idle", slack + ANALYSIS_LATENCY + model.repair_cycles * 11 // 10)
+        if model.mem_ready:
+            self.emit("qscfree", 1000)
+        model.repair_cycles = 0
+        if model.settle is not None:
+            self.fence_wait()
+
+    # job scheduler and ECC events
+
+    def live(self, streams):
+        """Streams whose history is live, taken by the scheduler at its next job
+        boundary."""
+        self.model.live = streams
+        self.emit("live", streams)
+
+    def qsc_hold(self, on=True):
+        """Withhold the acknowledge (on) or give it after the usual delay."""
+        self.model.qsc_withhold = on
+        self.emit("qschold", int(on))
+
+    def qsc_delay(self, cycles):
+        self.emit("qscdelay", cycles)
+
+    def qsc_drop_delay(self, cycles):
+        """Keep the acknowledge high for this many cycles after the request falls."""
+        self.emit("qscdrop", cycles)
+
+    def ecc_ce(self, m, count=1, gap=3):
+        """count correctable events on macro m; returns how many set the trigger."""
+        hits = sum(int(self.model.ecc_event(m)) for _ in range(count))
+        self.emit("ece", m, count, gap)
+        self.emit("eccwait")
+        return hits
+
+    def window(self, streams, tables, deadline=None):
+        """A slice or table test the block makes on its own: the model runs it, and
+        the test waits out its bound."""
+        cycles = self.model.window_run(streams, tables)
+        self.repair_notes()
+        self.idle(self.grant_slack() + ANALYSIS_LATENCY + cycles * 11 // 10
+                  if deadline is None else deadline)
+        self.emit("qscfree", 1000)
+        self.model.repair_cycles = 0
+
+    def repair_window(self, macros):
+        """Pending repairs of these macros carried out in a window the block requests
+        on its own."""
+        self.model.repair_cycles = self.model.carry_out_all(macros)
+        self.idle(self.grant_slack())
+        self.repair_wait()
+
+    def qsc_requests(self, low, high):
+        self.emit("qscreqs", low, high)
+
+    def qsc_log(self, requests):
+        """The first requests since qsc_clear, each (streams, tables)."""
+        self.emit("qsclog", len(requests), *[s | int(t) << 8 for s, t in requests])
+
+    def qsc_clear(self):
+        self.emit("qscclr")
+
+    def ecc_ue(self, m):
+        self.model.ecc_event(m, correctable=False)
+        self.emit("eue", m)
+        self.emit("eccwait")
 
     def start(self, post_en=0, budget=0, release=True):
         """Reset with the straps given, then boot (and release)."""
@@ -181,6 +305,8 @@ class Test:
 
     def write(self, addr, data, strb=0xF, err=None):
         expected = self.model.write(addr, data, strb)
+        if addr == cm.QSC_TIMEOUT and not expected:
+            self.emit("qsctmo", data & 0xFFFF)
         if err is not None and err != expected:
             raise ModelError(f"{self.name}: write {addr:#x} expects error {expected}")
         if strb == 0xF:
@@ -207,7 +333,9 @@ class Test:
         for i, wave in enumerate(self.model.post_waves()):
             for m in wave:
                 wave_of[m] = i
-        self.emit("waves", *[wave_of[m] for m in range(self.cfg.num_macros)])
+        # bit 8 marks a macro repaired after the last wave, whose activity runs on
+        self.emit("waves", *[wave_of[m] | (0x100 if m in self.model.post_repaired else 0)
+                             for m in range(self.cfg.num_macros)])
 
     def read_either(self, addr, first, second):
         self.emit("rd2", addr, first, second)
@@ -242,38 +370,81 @@ class Test:
         self.write(cm.CMP_MASK0, cmp_mask & ones(32), err=0)
         self.write(cm.CMP_MASK1, cmp_mask >> 32 & ones(32), err=0)
         self.write(cm.CMP_MASK2, cmp_mask >> 64 & ones(9), err=0)
+        model = self.model
         for m in range(self.cfg.num_macros):
-            if macros >> m & 1 and m in self.traffic_on:
+            live = m < self.cfg.num_hist and model.live >> self.cfg.stream(m) & 1
+            if macros >> m & 1 and m in self.traffic_on and not (live and model.mem_ready):
                 raise ModelError(f"macro {m} carries engine traffic and is in the run")
 
-    def launch(self):
-        """Clear the events, enable the RUN_DONE interrupt and start."""
+    def launch(self, lock=False):
+        """Clear the events, enable the RUN_DONE interrupt and start. LOCK is a
+        read/write bit of CTRL, so a test that holds it starts with START | LOCK."""
         self.write(cm.EVENT, 0x7F)
         self.write(cm.IRQ_EN, cm.EV_RUN_DONE)
-        if self.write(cm.CTRL, cm.START):
+        if self.write(cm.CTRL, cm.START | (cm.LOCK if lock else 0)):
             raise ModelError(f"{self.name}: START is refused")
         return self.model.pending["result"]
 
+    def grant_slack(self):
+        """Cycles to a grant. The first request after rst_ni waits until the
+        acknowledge has been low for QSC_TIMEOUT cycles."""
+        slack = QSC_SLACK
+        if self.qsc_fresh:
+            slack += self.model.qsc_timeout
+            self.qsc_fresh = False
+        return slack
+
+    def run_slack(self):
+        if not self.model.mem_ready:
+            return 0
+        if self.model.pending["timeout"]:
+            return self.model.qsc_timeout + self.grant_slack()
+        return self.grant_slack()
+
     def wait_run(self, extra=0):
         result = self.model.pending["result"]
-        self.emit("irqwait", result.ops + RUN_LATENCY + IRQ_SLACK + extra)
+        self.emit("irqwait", result.ops + RUN_LATENCY + IRQ_SLACK + self.run_slack() + extra)
         self.model.finish_run()
+        self.repair_wait()
         return result
 
     def wait_run_polled(self, extra=0):
         """Wait for RUN_BUSY to fall, for a run started with RUN_DONE still set."""
         result = self.model.pending["result"]
-        self.poll(cm.STATUS, cm.ST_RUN_BUSY, 0, result.ops + RUN_LATENCY + IRQ_SLACK + extra)
+        self.poll(cm.STATUS, cm.ST_RUN_BUSY, 0,
+                  result.ops + RUN_LATENCY + IRQ_SLACK + self.run_slack() + extra)
         self.model.finish_run()
+        self.repair_wait()
         return result
 
-    def run(self, mask, check=True, **kwargs):
+    def run(self, mask, check=True, lock=False, **kwargs):
         self.configure(mask, **kwargs)
-        self.launch()
+        self.launch(lock)
         result = self.wait_run()
         if check:
             self.check_results()
         return result
+
+    def run_unanalyzed(self, mask, **kwargs):
+        """A logical run to completion split into two stop-on-fail runs, which the
+        analyzer leaves alone, so a fault seen again is not repaired away first.
+        The first run passes every fail and gives the counts, the second stops at
+        the first fail and gives the capture."""
+        self.run(mask, stop=True, skip=0xFFFF, **kwargs)
+        result = self.run(mask, stop=True, skip=0, **kwargs)
+
+        self.rows_known(mask, kwargs.get("lo", 0), kwargs.get("hi", 4095))
+        return result
+
+    def rows_known(self, mask, lo, hi):
+        """Zero the rows a stopped run left unspecified, through the backdoor, because
+        a coupling or transition fault can keep them unspecified through later writes."""
+        macros = mask if not isinstance(mask, int) else \
+            [m for m in range(self.cfg.num_macros) if mask >> m & 1]
+        for m in macros:
+            for row in sorted(self.model.macros[m].unknown):
+                if lo <= row <= hi:
+                    self.poke(m, row, 0)
 
     def check_results(self, macros=None):
         model = self.model
@@ -321,6 +492,37 @@ class Test:
         else:
             self.traffic_on.discard(m)
             self.emit("traffic", m, 0, 0, 0, 0, 0, 0)
+
+    def eng_sequence(self, m, ops):
+        """Directed engine ops, one a cycle: ("w", row, data), ("r", row),
+        ("rw", row, data) for a read and a write of one row in one cycle (old data),
+        or None for an idle cycle."""
+        words = []
+        for op in ops:
+            if op is None:
+                words += [0, 0, 0, 0]
+                continue
+            kind, row = op[0], op[1]
+            if kind == "rw" and m >= self.cfg.num_hist:
+                raise ModelError(f"macro {m} has one port")
+            expected = self.model.engine_read(m, row) if "r" in kind else 0
+            data = op[2] if "w" in kind else 0
+            if "w" in kind:
+                self.model.engine_write(m, row, data)
+            code = {"w": 1, "r": 2, "rw": 3}[kind]
+            words += [code, row, data, expected]
+        self.emit("eseq", m, len(ops), *words)
+
+    def apb_background(self, addr=None, on=True):
+        """Reads of one register in the background until stopped or rst_ni; the
+        register must keep its value meanwhile."""
+        if not on:
+            self.emit("apbbg", 0, 0, 0, 0)
+            return
+        exp = self.model.read(addr)
+        if exp.high is not None or exp.err:
+            raise ModelError(f"background reads of {addr:#x} need one value")
+        self.emit("apbbg", 1, addr, exp.value & exp.care, exp.care)
 
     def traffic_check(self):
         self.emit("trchk")
@@ -378,9 +580,17 @@ class Test:
         if m not in model.tt_tracked:
             raise ModelError(f"macro {m} is not tracked by the sweep")
         fails = []
+        repairs = 0
         while model.tt_passes[m] < passes:
             fails += model.tt_pass(m, traffic_rows)
-        self.poll(cm.TT_COUNT0 + 4 * m, 0xFFFF, passes, cycles)
+            # a repairable pass is repaired in a window before the tester comes back
+            stream = self.cfg.stream(m)
+            if model.pending_repair[m] is not None and model.mem_ready \
+                    and not model.live >> stream & 1:
+                repairs += model.carry_out(m)
+        self.poll(cm.TT_COUNT0 + 4 * m, 0xFFFF, passes, cycles + repairs * 11 // 10)
+        # the test stops the sweep before it reads the results of the repair
+        model.repair_cycles += repairs
         return fails
 
     def tt_stop(self, cycles=400):
@@ -394,6 +604,7 @@ class Test:
     def tt_wait_stopped(self, cycles=400):
         self.poll(cm.TT_STATUS, 1, 0, cycles)
         self.model.tt_sweep_stop()
+        self.repair_wait()
 
     def tt_rotation(self, rounds):
         """Pass counts of the history macros as a sweep in index order leaves them."""
@@ -414,6 +625,17 @@ class Test:
     def tt_watch(self, m, on=True):
         """Flag a non-solid write to the macro after its first solid write."""
         self.emit("ttwatch", m, int(on))
+
+    def tt_reset_window(self, m, offset, word=0, cycles=4):
+        """TARGET_GO to macro m, then rst_ni offset cycles after the complement write
+        of the pass's word-th word, found on the macro port."""
+        data = cm.TT_SWEEP | m << 4 | cm.TT_TARGET_GO
+        if self.model.write(cm.TT_CTRL, data):
+            raise ModelError("TT_CTRL write refused")
+        self.model.tt_sweep_start([], [h for h in self.traffic_on if h < self.cfg.num_hist])
+        self._reset_model()
+        self.emit("rsttt", m, data, word, offset, cycles)
+        self.emit("qsctmo", QSC_TIMEOUT_RESET)
 
     def tt_counts(self, macros=None):
         for m in range(self.cfg.num_hist) if macros is None else macros:

@@ -67,8 +67,13 @@ def test_stuck_at():
     assert model.read(cm.RUN_FAILS).value == 3
     assert model.read(cm.CAP_INFO).value == 1 << 31 | 2 << 12 | 1 << 5
     assert model.read(cm.CAP_READ0).value == 0b0010
-    assert model.read(cm.FAIL_CNT0).value == 3
-    assert model.read(cm.MACRO_FAIL).value == 1
+
+    # the window's repair ends with a clean retest, whose counts replace the run's
+    assert model.read(cm.FAIL_CNT0).value == 0
+    assert model.read(cm.MACRO_FAIL).value == 0
+    assert model.read(cm.REPAIR0).value == 1 << 31 | 2 << 20
+    assert model.read(cm.ORIGIN0).value == cm.OR_ROW0
+    assert model.event & cm.EV_REPAIR
 
 
 def test_stuck_spare_column_only_physical():
@@ -255,6 +260,175 @@ def test_table_fence():
     assert model.fenced_macros() == set(range(24)) - {12, 13} - set(range(16, 24))
     model.reset()
     assert model.fence == 0 and not model.mce and not model.table_fence
+
+
+def repair_model(post=True):
+    model = Model(cm.CFG_DEFAULT)
+    model.post_en = int(post)
+    model.reset()
+    return model
+
+
+def test_post_repair_of_a_stuck_row():
+    model = repair_model()
+    model.macros[3].add_stuck(100, 5, 1)
+    model.boot()
+    assert model.mem_ready and model.post_fail
+    assert model.macros[3].repair.word() == 1 << 31 | 100 << 20
+    assert model.origin[3] == cm.OR_ROW0
+    assert model.ana[3] & 3 == cm.VERDICT_CLEAN
+    assert model.fail_cnt[3] == 0 and not model.macro_fail >> 3 & 1
+    assert model.event & cm.EV_REPAIR
+    # spare rows (20 ops a row pair) and the retest (10 ops a row)
+    assert model.repair_cycles == 20 + 10 * 2048 + 2 * cm.REPAIR_STEP
+
+
+def test_bad_spare_row_moves_the_entry():
+    model = repair_model()
+    model.macros[0].add_stuck(300, 4, 1)
+    model.macros[0].add_stuck(300, 9, 1)
+    model.macros[0].force_spare(0, 7, 1)
+    model.boot()
+    assert model.macros[0].repair.word() == 1 << 19 | 300 << 8
+    assert model.origin[0] == cm.OR_ROW1
+    assert model.defects[0].row_bad[0] and model.defects[0].row_col[0] == 7
+    assert model.repair_log[0][1][0] == "reanalysis 2"
+
+
+def test_unrepairable_with_both_spare_rows_bad():
+    model = repair_model()
+    macro = model.macros[17]
+    macro.add_stuck(10, 3, 1)
+    macro.add_stuck(10, 4, 1)
+    # both spare rows are bad in two columns, found by the spare test
+    macro.force_spare(0, 1, 1)
+    macro.force_spare(1, 2, 1)
+    macro.force_spare(0, 5, 1)
+    macro.force_spare(1, 6, 1)
+    model.boot()
+    assert model.origin[17] & cm.OR_UNREPAIRABLE
+    assert model.pending_repair[17] is None
+    assert model.fence == cm.ALL_STREAMS and model.table_fence and model.mce
+    assert model.retry_pulses == [0] * 8
+
+
+def test_pending_lines_seed_the_lane():
+    model = released_model()
+    model.pending_repair[6] = (1 << 31 | 40 << 20)
+    lane = model._seeded_lane(6, [], False)
+    assert lane.must_rows == {40} and not lane.failed
+    lane = model._seeded_lane(6, [], True)
+    assert not lane.must_rows
+
+
+def test_live_stream_dropped_from_a_run():
+    model = released_model()
+    model.live = 1 << 1
+    for addr, value in ((cm.RUN_CFG, cm.BUILTIN), (cm.MASK, 0b1111), (cm.ADDR_HI, 7)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    assert model.pending["macros"] == [0, 1]
+    assert model.read(cm.DROPPED).value == 0b1100
+    model.finish_run()
+    model.live = 0b11
+    assert model.write(cm.CTRL, cm.START) == 0
+    assert model.read(cm.DROPPED).value == 0b1111
+    model.finish_run()
+    assert model.event & cm.EV_RUN_DONE and not model.run_aborted
+
+
+def test_request_time_out():
+    model = released_model()
+    model.qsc_withhold = True
+    for addr, value in ((cm.RUN_CFG, cm.BUILTIN), (cm.MASK, 1 << 20)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    model.finish_run()
+    assert model.run_aborted and model.event & cm.EV_QSC_TIMEOUT
+    assert model.run_fails == 0 and model.capture is None
+
+
+def test_ecc_threshold():
+    model = released_model()
+    assert sum(model.ecc_event(4) for _ in range(15)) == 0
+    assert model.ecc_event(4) and model.ecc_cnt[4] == 0 and model.event & cm.EV_ECC
+    assert model.write(cm.ECC_THRESH, 0) == 0
+    for _ in range(300):
+        assert not model.ecc_event(5)
+    assert model.ecc_cnt[5] == 255
+
+
+def test_repair_write_only_while_waiting():
+    model = repair_model(post=False)
+    model.boot()
+    assert model.write(cm.REPAIR0 + 4 * 2, 1 << 31 | 2047 << 20) == 0
+    assert model.origin[2] == cm.OR_ROW0
+    assert model.write(cm.REPAIR0 + 4 * 2, 1 << 31 | 2048 << 20 & 0x7FF00000) == 0
+    assert model.write(cm.REPAIR0 + 4 * 16, 1 << 31 | 1024 << 20) == 1
+    model.write(cm.CTRL, cm.RELEASE)
+    assert model.write(cm.REPAIR0, 1 << 7 | 3) == 1
+
+
+def test_seeded_lane_unrepairable_keeps_the_repair():
+    model = released_model()
+    model.pending_repair[6] = 1 << 31 | 40 << 20 | 1 << 19 | 41 << 8
+    model.origin[6] |= cm.OR_PENDING
+    model.macros[6].add_stuck(42, 0, 1)
+    model.macros[6].add_stuck(42, 1, 1)
+    for addr, value in ((cm.RUN_CFG, cm.BUILTIN), (cm.MASK, 1 << 6), (cm.ADDR_HI, 63)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    model.carry_out_all = lambda macros=None: 0
+    model.finish_run()
+    assert model.ana[6] & 3 == cm.VERDICT_UNREPAIRABLE
+    assert model.fence == 0 and not model.mce and model.retry_pulses == [0] * 8
+    assert model.pending_repair[6] is not None and model.origin[6] & cm.OR_PENDING
+    assert model.reanalyze_first[6]
+    model.carry_out(6)
+    assert model.repair_log[-1][1][0] == "reanalysis 2"
+    assert model.macros[6].repair.word() == 1 << 31 | 42 << 20
+    assert model.fence == 0 and not model.origin[6] & cm.OR_UNREPAIRABLE
+
+
+def test_unrepairable_sets_origin():
+    model = released_model()
+    three_must_rows(model.macros[5])
+    software_run(model, 1 << 5)
+    assert model.origin[5] & cm.OR_UNREPAIRABLE and not model.origin_maybe[5]
+
+
+def test_threshold_lowered_under_the_count():
+    model = released_model()
+    for _ in range(5):
+        model.ecc_event(20)
+    assert model.write(cm.ECC_THRESH, 3) == 0
+    assert model.ecc_event(20) and model.ecc_cnt[20] == 0
+
+
+def test_restore_drops_pending_and_release_waits():
+    model = repair_model(post=False)
+    model.boot()
+    model.pending_repair[2] = 1 << 31 | 7 << 20
+    assert model.write(cm.REPAIR0 + 4 * 2, 1 << 31 | 9 << 20) == 0
+    assert model.pending_repair[2] is None
+    model.macros[4].add_stuck(12, 3, 1)
+    for addr, value in ((cm.RUN_CFG, cm.BUILTIN), (cm.MASK, 1 << 4)):
+        assert model.write(addr, value) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    assert model.write(cm.REPAIR0 + 4 * 4, 0) == 1
+    model.write(cm.CTRL, cm.RELEASE)
+    assert not model.mem_ready and model.wait_release
+    model.finish_run()
+    assert model.mem_ready and not model.wait_release
+    assert model.macros[4].repair.word() == 1 << 31 | 12 << 20
+
+
+def test_ctrl_write_sets_lock():
+    model = released_model()
+    assert model.write(cm.CTRL, cm.LOCK) == 0
+    assert model.write(cm.MASK, 1) == 0
+    assert model.write(cm.CTRL, cm.START) == 0
+    assert model.read(cm.CTRL).value == 0
 
 
 def main():

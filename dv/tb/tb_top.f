@@ -8,4 +8,7 @@ dv/models/cmb_eng_2p_model.sv
 dv/models/cmb_eng_1p_model.sv
 dv/models/cmb_apb_driver.sv
 dv/models/cmb_tap_driver.sv
+dv/models/cmb_jobsched_model.sv
+dv/models/cmb_ecc_gen.sv
 dv/tb/tb_top.sv
+dv/tb/cmb_cover.sv

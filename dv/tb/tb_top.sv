@@ -26,6 +26,7 @@ module tb_top;
   localparam int unsigned POST_REQUIREMENT = 56000;
   localparam int unsigned TT_PASS_REQUIREMENT = 32768;
   localparam logic [11:0] TT_CTRL = 12'h300;
+  localparam logic [11:0] TT_STATUS = 12'h30C;
   localparam logic [11:0] TT_COUNT0 = 12'h340;
   localparam logic [11:0] FENCE = 12'h380;
   localparam int unsigned MAX_PORT_REPORTS = 10;
@@ -80,6 +81,7 @@ module tb_top;
   logic qsc_req;
   logic [NSTREAM-1:0] qsc_streams;
   logic qsc_tables;
+  logic qsc_ack;
   logic [NSTREAM-1:0] stream_live;
   logic [NM-1:0] ecc_ce;
   logic [NM-1:0] ecc_ue;
@@ -154,7 +156,7 @@ module tb_top;
       .qsc_req_o(qsc_req),
       .qsc_streams_o(qsc_streams),
       .qsc_tables_o(qsc_tables),
-      .qsc_ack_i(1'b0),
+      .qsc_ack_i(qsc_ack),
       .stream_live_i(stream_live),
       .ecc_ce_i(ecc_ce),
       .ecc_ue_i(ecc_ue),
@@ -251,7 +253,8 @@ module tb_top;
     OP_PATTERN,
     OP_FILL,
     OP_SCAN,
-    OP_DROPPED
+    OP_DROPPED,
+    OP_FORGET
   } macro_op_e;
 
   event macro_event;
@@ -284,10 +287,51 @@ module tb_top;
   // register values kept by snap for a later same
   logic [31:0] snapshot[int];
 
+  // background APB reads, stopped by rst_ni
+  bit background_on;
+  bit background_busy;
+  logic [11:0] background_addr;
+  logic [31:0] background_value;
+  logic [31:0] background_care;
+  int unsigned background_reads;
+  int unsigned reset_count;
+
+  always @(negedge rst_n) reset_count++;
+
   // first and last macro access of each macro before mem_ready_o
   longint first_access[NM];
   longint last_access[NM];
   logic [NM-1:0] mem_active;
+
+  // job scheduler and ECC events
+  logic [NM-1:0] traffic_hold;
+  logic [NM-1:0] eng_active;
+
+  cmb_jobsched_model #(
+      .NM(NM),
+      .NH(NH),
+      .NSTREAM(NSTREAM)
+  ) u_jobs (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .mem_ready_i(mem_ready),
+      .req_i(qsc_req),
+      .streams_i(qsc_streams),
+      .tables_i(qsc_tables),
+      .ack_o(qsc_ack),
+      .live_o(stream_live),
+      .hold_o(traffic_hold),
+      .mem_active_i(mem_active),
+      .eng_active_i(eng_active)
+  );
+
+  cmb_ecc_gen #(
+      .NM(NM)
+  ) u_ecc (
+      .clk_i(clk),
+      .ce_o (ecc_ce),
+      .ue_o (ecc_ue)
+  );
 
   `define CMB_FAULT_DISPATCH(INDEX, PW) \
   always @(macro_event) begin \
@@ -310,6 +354,7 @@ module tb_top;
           traffic_on[INDEX] = 1'b0; \
         end \
         OP_DROPPED: u_eng.set_expect_dropped(arg[1][0]); \
+        OP_FORGET: u_eng.clear_shadow(); \
         default: ; \
       endcase \
     end \
@@ -317,7 +362,11 @@ module tb_top;
   always @(posedge clk) begin \
     traffic_errors[INDEX] <= u_eng.errors(); \
     traffic_checked[INDEX] <= u_eng.reads_checked(); \
-  end
+  end \
+  always @(negedge clk) begin \
+    if (traffic_on[INDEX]) u_eng.running = !traffic_hold[INDEX]; \
+  end \
+  always @(negedge traffic_hold[INDEX]) u_eng.clear_shadow();
 
   `define CMB_SPARE_FORCE(INDEX, PW, PATH) \
   for (genvar k = 0; k < 2; k++) begin : g_row \
@@ -375,6 +424,7 @@ module tb_top;
     assign eng_hist_waddr[i] = dir_we[i] ? HAW'(dir_addr[i]) : traffic_waddr;
     assign eng_hist_wdata[i] = dir_we[i] ? HW'(dir_wdata[i]) : traffic_wdata;
     assign mem_active[i] = mem_hist_re[i] | mem_hist_we[i];
+    assign eng_active[i] = eng_hist_re[i] | eng_hist_we[i];
 
     `CMB_FAULT_DISPATCH(i, HW + 1)
     `CMB_SPARE_FORCE(i, HW + 1, dut.g_hist[i].u_collar)
@@ -481,6 +531,7 @@ module tb_top;
     assign eng_hash_addr[i] = (dir_re[NH+i] | dir_we[NH+i]) ? SAW'(dir_addr[NH+i]) : traffic_addr;
     assign eng_hash_wdata[i] = dir_we[NH+i] ? SW'(dir_wdata[NH+i]) : traffic_wdata;
     assign mem_active[NH+i] = mem_hash_cs[i];
+    assign eng_active[NH+i] = eng_hash_cs[i];
 
     `CMB_FAULT_DISPATCH(NH + i, SW + 1)
     `CMB_SPARE_FORCE(NH + i, SW + 1, dut.g_hash[i].u_collar)
@@ -526,6 +577,7 @@ module tb_top;
         FAW'(dir_addr[NH+NS+i]) : traffic_addr;
     assign eng_huff_wdata[i] = dir_we[NH+NS+i] ? FW'(dir_wdata[NH+NS+i]) : traffic_wdata;
     assign mem_active[NH+NS+i] = mem_huff_cs[i];
+    assign eng_active[NH+NS+i] = eng_huff_cs[i];
 
     `CMB_FAULT_DISPATCH(NH + NS + i, FW + 1)
     `CMB_SPARE_FORCE(NH + NS + i, FW + 1, dut.g_huff[i].u_collar)
@@ -637,6 +689,7 @@ module tb_top;
     rst_n = 1'b0;
     for (int m = 0; m < NM; m++) begin
       if (traffic_on[m]) dispatch(OP_TRAFFIC_STOP, m);
+      dispatch(OP_FORGET, m);
       first_access[m] = -1;
       last_access[m]  = -1;
     end
@@ -733,6 +786,224 @@ module tb_top;
     else seen = 128'(eng_huff_rdata[m-NH-NS]);
     check_value(256'(seen), 256'(expected), '1, $sformatf("engine read of macro %0d row %0d", m, row
                 ));
+  endtask
+
+  // Directed engine ops on one macro, one a cycle. Each entry is an op (0 idle,
+  // 1 write, 2 read, 3 read and write of the same row), the row, the write data
+  // and the expected read data.
+  task automatic engine_sequence(int unsigned m, int unsigned count);
+    logic [127:0] seen;
+    int unsigned op[$];
+    logic [11:0] row[$];
+    logic [127:0] wdata[$];
+    logic [127:0] expected[$];
+    for (int unsigned i = 0; i < count; i++) begin
+      if (!read_args(4)) return;
+      op.push_back(int'(arg[0]));
+      row.push_back(arg[1][11:0]);
+      wdata.push_back(arg[2][127:0]);
+      expected.push_back(arg[3][127:0]);
+    end
+    for (int unsigned i = 0; i < count + 2; i++) begin
+      @(posedge clk);
+      if (i >= 2 && op[i-2][1]) begin
+        if (m < NH) seen = 128'(eng_hist_rdata[m]);
+        else if (m < NH + NS) seen = 128'(eng_hash_rdata[m-NH]);
+        else seen = 128'(eng_huff_rdata[m-NH-NS]);
+        check_value(256'(seen), 256'(expected[i-2]), '1, $sformatf(
+                    "engine read %0d of the sequence on macro %0d row %0d", i - 2, m, row[i-2]));
+      end
+      if (i < count) begin
+        dir_re[m] <= op[i][1];
+        dir_we[m] <= op[i][0];
+        dir_addr[m] <= row[i];
+        dir_wdata[m] <= wdata[i];
+      end else begin
+        dir_re[m] <= 1'b0;
+        dir_we[m] <= 1'b0;
+      end
+    end
+  endtask
+
+  // A read that met a reset is not checked, and the loop ends at the reset.
+  task automatic background_loop();
+    logic [31:0] data;
+    bit err;
+    int unsigned resets;
+    background_busy = 1'b1;
+    while (background_on && rst_n === 1'b1) begin
+      resets = reset_count;
+      apb_read(background_addr, data, err);
+      if (resets == reset_count && rst_n === 1'b1) begin
+        background_reads++;
+        if (err || ((data ^ background_value) & background_care) != 0) begin
+          fail($sformatf(
+               "background read of %h: %h (error %0d), expected %h under %h",
+               background_addr,
+               data,
+               err,
+               background_value,
+               background_care
+               ));
+        end
+      end
+      @(posedge clk);
+    end
+    $display("background reads of %h checked: %0d", background_addr, background_reads);
+    background_on   = 1'b0;
+    background_busy = 1'b0;
+  endtask
+
+  task automatic background_start(logic [11:0] addr, logic [31:0] value, logic [31:0] care);
+    background_addr = addr;
+    background_value = value;
+    background_care = care;
+    background_reads = 0;
+    background_on = 1'b1;
+    fork
+      background_loop();
+    join_none
+    #1;
+  endtask
+
+  task automatic background_stop();
+    background_on = 1'b0;
+    while (background_busy) @(posedge clk);
+  endtask
+
+  // rst_ni alone in mid-traffic. A TAP access is launched pre cycles before the
+  // assertion (none when first_len is 0). While rst_ni is low the TAP is taken to
+  // Exit2-DR with the next access shifted in, so that its Update-DR and an APB
+  // access fall in the first cycle after the release.
+  task automatic reset_accesses(int unsigned pre, int unsigned cycles, int first_len,
+                                logic [255:0] first_din, int len, logic [255:0] din,
+                                bit write, logic [11:0] addr, logic [31:0] data,
+                                bit expected_err, logic [31:0] expected, logic [31:0] care);
+    logic out;
+    logic [31:0] rdata;
+    bit err;
+    if (first_len > 0) begin
+      u_tap.clock(1'b1, 1'b0, out);
+      u_tap.clock(1'b0, 1'b0, out);
+      u_tap.clock(1'b0, 1'b0, out);
+      shift_bits(first_len, first_din);
+      u_tap.clock(1'b1, 1'b0, out);
+      u_tap.clock(1'b0, 1'b0, out);
+    end
+    repeat (pre) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int m = 0; m < NM; m++) begin
+      if (traffic_on[m]) dispatch(OP_TRAFFIC_STOP, m);
+      dispatch(OP_FORGET, m);
+      first_access[m] = -1;
+      last_access[m]  = -1;
+    end
+    repeat (cycles) @(posedge clk);
+
+    u_tap.clock(1'b1, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    shift_bits(len, din);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b1, 1'b0, out);
+    while (background_busy) @(posedge clk);
+
+    @(posedge clk);
+    rst_n <= 1'b1;
+    release_cycle = cycle + 1;
+    fork
+      begin
+        if (write) u_apb.write(addr, data, err);
+        else u_apb.read(addr, rdata, err);
+        if (err !== expected_err) begin
+          fail($sformatf(
+               "APB access of %h in the first cycle after reset release: pslverr %0d, expected %0d",
+               addr,
+               err,
+               expected_err
+               ));
+        end
+        if (!write && ((rdata ^ expected) & care) != 0) begin
+          fail($sformatf(
+               "APB read of %h in the first cycle after reset release: %h, expected %h under %h",
+               addr,
+               rdata,
+               expected,
+               care
+               ));
+        end
+      end
+      u_tap.clock(1'b1, 1'b0, out);
+    join
+    u_tap.clock(1'b0, 1'b0, out);
+    @(posedge clk);
+  endtask
+
+  // rst_ni at a cycle offset from the R1 of a transparent word. A macro read or
+  // write in a cycle without an engine one is the tester's. With no engine write
+  // to the range, its reads alternate R1 and R2 and its writes W1 and W2. The
+  // reset falls at the negative edge offset cycles after the edge of R1.
+  task automatic reset_tt_window(int unsigned m, logic [31:0] ctrl, int unsigned word,
+                                 int unsigned offset, int unsigned cycles, longint limit);
+    bit err;
+    bit found;
+    int unsigned reads;
+    int unsigned writes;
+    longint start;
+    longint first;
+    longint complement;
+    longint restore;
+    logic [31:0] status;
+    int unsigned resets;
+    reads = 0;
+    writes = 0;
+    found = 1'b0;
+    complement = -1;
+    restore = -1;
+    start = cycle;
+    resets = reset_count;
+
+    // the APB side runs on and is cut by the reset
+    fork
+      begin
+        #1;
+        u_apb.write(TT_CTRL, ctrl, err);
+        if (err && resets == reset_count) fail("TT_CTRL write refused");
+        u_apb.read(TT_STATUS, status, err);
+        if (!err && resets == reset_count && status[0] === 1'b1 && status[8:4] !== 5'(m)) begin
+          fail($sformatf("TT_STATUS %h does not show macro %0d under test", status, m));
+        end
+      end
+    join_none
+
+    while (!found && cycle - start < limit) begin
+      @(posedge clk);
+      if (mem_hist_re[m] === 1'b1 && eng_hist_re[m] !== 1'b1) begin
+        if (reads == 2 * word) begin
+          found = 1'b1;
+          first = cycle;
+        end
+        reads++;
+      end
+      if (mem_hist_we[m] === 1'b1 && eng_hist_we[m] !== 1'b1) writes++;
+    end
+    if (!found || writes != 2 * word) begin
+      fail($sformatf("no R1 of word %0d on macro %0d within %0d cycles (%0d tester writes)", word,
+                     m, limit, writes));
+    end else begin
+      for (int unsigned i = 0; i < offset; i++) begin
+        @(posedge clk);
+        if (mem_hist_we[m] === 1'b1 && eng_hist_we[m] !== 1'b1) begin
+          if (complement < 0) complement = cycle - first;
+          else if (restore < 0) restore = cycle - first;
+        end
+      end
+    end
+    reset_pulse(cycles);
+    // -1: not seen before the reset
+    $display("macro %0d word %0d: rst_ni %0d cycles after R1, W1 at %0d, W2 at %0d", m, word,
+             offset, complement, restore);
   endtask
 
   // fence pins and retry counts, and stream_fence_o against a read of FENCE
@@ -891,15 +1162,18 @@ module tb_top;
 
   task automatic check_waves();
     int unsigned wave[NM];
+    bit repaired[NM];
     for (int m = 0; m < NM; m++) begin
       if ($fscanf(fd, "%h", wave[m]) != 1) fail("waves: stimulus ends early");
+      repaired[m] = wave[m][8];
+      wave[m] = wave[m] & 8'hff;
       $display("macro %0d wave %0d: cycles %0d to %0d", m, wave[m],
                first_access[m] - longint'(release_cycle), last_access[m] - longint'(release_cycle));
       if (first_access[m] < 0) fail($sformatf("macro %0d was not tested before mem_ready_o", m));
     end
     for (int a = 0; a < NM; a++) begin
       for (int b = 0; b < NM; b++) begin
-        if (wave[a] < wave[b] && last_access[a] >= first_access[b]) begin
+        if (wave[a] < wave[b] && !repaired[a] && last_access[a] >= first_access[b]) begin
           fail($sformatf(
                "macro %0d (wave %0d) still active when macro %0d (wave %0d) starts",
                a,
@@ -908,7 +1182,8 @@ module tb_top;
                wave[b]
                ));
         end
-        if (wave[a] == wave[b] && a < b && (last_access[a] < first_access[b]
+        if (wave[a] == wave[b] && a < b && !repaired[a] && !repaired[b] &&
+            (last_access[a] < first_access[b]
             || last_access[b] < first_access[a])) begin
           fail($sformatf("macros %0d and %0d of wave %0d do not overlap", a, b, wave[a]));
         end
@@ -958,6 +1233,7 @@ module tb_top;
     rst_n = 1'b0;
     for (int m = 0; m < NM; m++) begin
       if (traffic_on[m]) dispatch(OP_TRAFFIC_STOP, m);
+      dispatch(OP_FORGET, m);
       first_access[m] = -1;
       last_access[m]  = -1;
     end
@@ -983,6 +1259,44 @@ module tb_top;
     join
     u_tap.clock(1'b0, 1'b0, out);
     @(posedge clk);
+  endtask
+
+  // requests seen by the job scheduler since its log was cleared
+  task automatic qsc_wait(int unsigned count, longint limit);
+    longint start;
+    start = cycle;
+    while (u_jobs.requests() < count && cycle - start <= limit) @(posedge clk);
+    if (u_jobs.requests() < count) begin
+      fail($sformatf("%0d quiesce requests within %0d cycles, expected %0d", u_jobs.requests(),
+                     limit, count));
+    end
+  endtask
+
+  task automatic qsc_free(longint limit);
+    longint start;
+    start = cycle;
+    while ((qsc_req !== 1'b0 || qsc_ack !== 1'b0) && cycle - start <= limit) @(posedge clk);
+    if (qsc_req !== 1'b0 || qsc_ack !== 1'b0) begin
+      fail($sformatf("quiesce handshake not free within %0d cycles", limit));
+    end
+  endtask
+
+  // the first requests since the log was cleared, each {tables, streams}
+  task automatic qsc_log();
+    logic [NSTREAM:0] seen;
+    if (!read_args(1)) return;
+    for (int n = 0, total = int'(arg[0]); n < total; n++) begin
+      if ($fscanf(fd, "%h", arg[1]) != 1) begin
+        fail("qsclog: stimulus ends early");
+        return;
+      end
+      seen = u_jobs.request_at(n);
+      if (n >= int'(u_jobs.requests())) begin
+        fail($sformatf("quiesce request %0d not seen, expected %h", n, arg[1][NSTREAM:0]));
+      end else if (seen !== arg[1][NSTREAM:0]) begin
+        fail($sformatf("quiesce request %0d is %h, expected %h", n, seen, arg[1][NSTREAM:0]));
+      end
+    end
   endtask
 
   task automatic run_commands();
@@ -1148,6 +1462,23 @@ module tb_top;
         "pollall": if (read_args(2)) poll_all(longint'(arg[0]), int'(arg[1]));
         "trdrop": if (read_args(2)) dispatch(OP_DROPPED, int'(arg[0]));
         "fence": check_fence();
+        "eseq": if (read_args(2)) engine_sequence(int'(arg[0]), int'(arg[1]));
+        "apbbg":
+        if (read_args(4)) begin
+          if (arg[0][0]) background_start(arg[1][11:0], arg[2][31:0], arg[3][31:0]);
+          else background_stop();
+        end
+        "rstacc":
+        if (read_args(12)) begin
+          reset_accesses(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3], int'(arg[4]), arg[5],
+                         arg[6][0], arg[7][11:0], arg[8][31:0], arg[9][0], arg[10][31:0],
+                         arg[11][31:0]);
+        end
+        "rsttt":
+        if (read_args(5)) begin
+          reset_tt_window(int'(arg[0]), arg[1][31:0], int'(arg[2]), int'(arg[3]), int'(arg[4]),
+                          longint'(20000));
+        end
         "snap":
         if (read_args(1)) begin
           apb_read(arg[0][11:0], data, err);
@@ -1166,6 +1497,35 @@ module tb_top;
         end
         "rdnot":
         if (read_args(4)) read_never(arg[0][11:0], arg[1][31:0], arg[2][31:0], int'(arg[3]));
+        "qscdelay": if (read_args(1)) u_jobs.set_delay(int'(arg[0]));
+        "qscdrop": if (read_args(1)) u_jobs.set_drop_delay(int'(arg[0]));
+        "qschold": if (read_args(1)) u_jobs.set_withhold(arg[0][0]);
+        "live": if (read_args(1)) u_jobs.set_live(arg[0][NSTREAM-1:0]);
+        "ackpre": if (read_args(1)) u_jobs.early_ack(int'(arg[0]));
+        "qsctmo": if (read_args(1)) u_jobs.set_timeout(int'(arg[0]));
+        "qscchk": if (read_args(2)) u_jobs.set_check(arg[0][NSTREAM-1:0], arg[1][0]);
+        "qscunused": u_jobs.next_unused();
+        "qscclr": u_jobs.clear_log();
+        "qscwait": if (read_args(2)) qsc_wait(int'(arg[0]), longint'(arg[1]));
+        "qscgrants":
+        if (read_args(2)) begin
+          if (u_jobs.grants() < int'(arg[0]) || u_jobs.grants() > int'(arg[1])) begin
+            fail($sformatf("%0d quiesce grants, expected %0d to %0d", u_jobs.grants(), arg[0],
+                           arg[1]));
+          end
+        end
+        "qsclog": qsc_log();
+        "qscreqs":
+        if (read_args(2)) begin
+          if (u_jobs.requests() < int'(arg[0]) || u_jobs.requests() > int'(arg[1])) begin
+            fail($sformatf("%0d quiesce requests, expected %0d to %0d", u_jobs.requests(),
+                           arg[0], arg[1]));
+          end
+        end
+        "qscfree": if (read_args(1)) qsc_free(longint'(arg[0]));
+        "ece": if (read_args(3)) u_ecc.correctable(int'(arg[0]), int'(arg[1]), int'(arg[2]));
+        "eue": if (read_args(1)) u_ecc.uncorrectable(int'(arg[0]));
+        "eccwait": while (u_ecc.busy()) @(posedge clk);
         "irq":
         if (read_args(1)) begin
           if (irq !== arg[0][0]) fail($sformatf("irq_o is %b, expected %b", irq, arg[0][0]));
@@ -1188,6 +1548,8 @@ module tb_top;
   end
 
   function automatic void finish_test();
+    $display("quiesce requests %0d, grants %0d", u_jobs.requests(), u_jobs.grants());
+    if (u_jobs.errors() != 0) fail($sformatf("%0d quiesce handshake errors", u_jobs.errors()));
     if (errors == 0) begin
       $display("TEST %s PASS", test_name);
     end else begin
@@ -1203,9 +1565,6 @@ module tb_top;
     rst_n = 1'b0;
     post_en = 1'b0;
     post_budget = '0;
-    stream_live = '0;
-    ecc_ce = '0;
-    ecc_ue = '0;
     dir_re = '0;
     dir_we = '0;
     dir_addr = '0;
@@ -1215,6 +1574,9 @@ module tb_top;
     port_errors = 0;
     watch_on = '0;
     watch_solid = '0;
+    background_on = 1'b0;
+    background_busy = 1'b0;
+    reset_count = 0;
     retry_last = '0;
     fault_x_seen = 1'b0;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;

@@ -8,7 +8,7 @@ def build(t):
     halves = (10000, 10417, 9583, 12500, 10101, 9901, 11111, 8333, 10650, 9350)
     for i in range(20):
         t.tck(halves[i % len(halves)], 0)
-        t.configure([0], lo=0, hi=99 + 13 * i)
+        t.configure([0], lo=0, hi=99 + 13 * i, phys=True)
         t.launch()
         t.emit("tckidle", 12)
         t.tap_status_watch()

@@ -20,9 +20,11 @@ def build(t):
     t.coupling(huff, 5, 7, 11, 8, 1, 1)
     t.start(post_en=0)
 
+    # the rerun goes first and is not analyzed, because the analyzed run is repaired
+    t.run_unanalyzed([hist, hash_, huff], prog="up(w0) up(r0,w1,r1) down(r1,w0,r0) up(r0)",
+                     lo=0, hi=15)
     t.run([hist, hash_, huff], lo=0, hi=15)
     t.run([hist, hash_, huff], lo=0, hi=15, phys=True)
-    t.run([hist, hash_, huff], prog="up(w0) up(r0,w1,r1) down(r1,w0,r0) up(r0)", lo=0, hi=15)
 
     t.fence_check()
     t.read(cm.EVENT)

@@ -11,8 +11,10 @@ def build(t):
     t.stuck(huff, 2, 18, 0)
     t.start(post_en=0)
 
+    # reruns go first and are not analyzed, because the analyzed run is repaired
+    for macro in (hist, hash_, huff):
+        t.run_unanalyzed([macro], lo=1, hi=12)
+
     # logical space leaves the spare column out, physical space shows it
     t.run([hist, hash_, huff], lo=0, hi=15)
     t.run([hist, hash_, huff], lo=0, hi=15, phys=True)
-    for macro in (hist, hash_, huff):
-        t.run([macro], lo=1, hi=12)

@@ -21,7 +21,14 @@ def build(t):
     t.check_regs([cm.STATUS, cm.EVENT, cm.MASK, cm.RUN_FAILS, cm.CAP_INFO, cm.REPAIR0 + 36])
     t.release()
 
-    # the traffic resumes against the data written before the reset
+    # only words written since the reset are read back
+    t.eng_sequence(8, [("w", 40, 0x12_3456_789A_BCDE), ("r", 40), ("rw", 40, 0x5A), ("r", 40)])
+    t.eng_sequence(9, [("w", 5, 0xFF_0000_FFFF), ("r", 5), ("w", 6, 0x1), ("r", 6)])
+    t.eng_sequence(18, [("w", 7, 0xDEAD_BEEF_0BAD_F00D), ("r", 7)])
+    t.engine_fill(10, 0, 255, seed=5)
+    t.engine_scan(10, 0, 255)
+
+    # the traffic resumes with its shadows cleared at the reset
     for seed, m in enumerate(traffic):
         t.traffic(m, seed=seed + 11)
     t.run([0, 1, 16, 20], lo=0, hi=63)

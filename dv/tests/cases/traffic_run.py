@@ -18,6 +18,9 @@ def build(t):
     t.write(cm.PROTO_ERR, 0xFFFFFF)
     t.configure([0, 20], lo=0, hi=2047)
     t.launch()
+
+    # the run launches only after its grant
+    t.idle(24)
     t.eng_write(0, 5, 0xAB)
     t.eng_read(0, 5)
     t.eng_read(20, 7)

@@ -28,6 +28,9 @@ def build(t):
     t.start(post_en=0)
     t.spare_defect(remapped, 0, 5, 1)
 
+    # both streams hold live history, so the repairs of the passes stay pending
+    t.live(stream | 1 << t.cfg.stream(remapped))
+
     for row in range(32, 48):
         t.poke(hist, row, rng.getrandbits(width + 1))
     t.eng_write(remapped, 40, rng.getrandbits(width))
@@ -44,7 +47,8 @@ def build(t):
     t.check_analysis([hist, remapped])
     t.tt_counts([hist, remapped])
 
-    # the second pass over macro 5 adds a fail and fences its stream
+    # the second pass over macro 5 adds a fail and ends unrepairable, but its lane
+    # was seeded by the pending repair, so nothing is fenced and the repair stays
     t.traffic(hist, on=False)
     t.write(cm.EVENT, cm.EVENT_BITS)
     t.tt_start(target=hist, tracked=[hist, remapped])
@@ -52,7 +56,11 @@ def build(t):
     t.wait_analysis([hist])
     t.check_analysis([hist])
     t.fence_check()
-    fails += t.tt_wait_passes(remapped, 3, 12000)
+    t.check_regs([cm.ORIGIN0 + 4 * hist, cm.REPAIR0 + 4 * hist])
+
+    # the sweep comes back to macro 5 before macro 9's third pass
+    fails += t.tt_wait_passes(hist, 3, 12000)
+    fails += t.tt_wait_passes(remapped, 3, 4000)
     t.wait_analysis([remapped])
     t.note(f"{len(fails)} transparent fails expected")
     t.tt_stop()
