@@ -8,8 +8,10 @@ PYTHON    ?= python3
 VERILATOR ?= verilator
 SLANG     ?= slang
 JOBS      ?= $(shell nproc)
+TEST_SKIP ?=
+FORMAL_SKIP ?=
 
-.PHONY: all lint test elab synth formal model mutants ci clean
+.PHONY: all lint test elab synth formal model mutants coverage ci clean
 
 all: lint test elab
 
@@ -20,7 +22,7 @@ lint:
 	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
 
 test:
-	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS)
+	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS) --skip $(TEST_SKIP)
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -32,7 +34,7 @@ synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
 
 formal:
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
 
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
@@ -40,7 +42,19 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TB)' --elab '$(SIM_ELAB)' --equiv '$(EQUIV_RTL)' --build $(BUILD)/mutants --jobs $(JOBS)
 
-ci: lint test elab mutants
+coverage:
+	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
+
+# The top-level Verilator runs are made once, by coverage, and the bridge
+# liveness proof (about 14 minutes) is left to make formal, to keep CI near
+# half an hour.
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test TEST_SKIP=top_verilator
+	$(MAKE) coverage
+	$(MAKE) formal FORMAL_SKIP=bridge/bridge:live
+	$(MAKE) mutants
 
 clean:
 	rm -rf $(BUILD)

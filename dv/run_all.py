@@ -62,10 +62,20 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--skip", nargs="*", default=[],
+                        help="suites to leave out, with _ for spaces (top_verilator)")
     args = parser.parse_args()
     os.makedirs(os.path.join(ROOT, args.build), exist_ok=True)
     known = known_failures()
-    chosen = [s for s in suites(args) if not args.only or s[0] in args.only]
+    names = [s[0] for s in suites(args)]
+    for name in args.only + args.skip:
+        if name.replace("_", " ") not in names:
+            print(f"run_all: no suite {name}")
+            return 1
+    chosen = [s for s in suites(args)
+              if (not args.only or s[0] in args.only) and s[0].replace(" ", "_") not in args.skip]
+    for name in args.skip:
+        print(f"== {name.replace('_', ' ')}: left out on request")
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
         futures = []

@@ -35,6 +35,8 @@ def parse_args():
     parser.add_argument("--filelist", default=FILELIST, help="testbench file list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds a test")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: line, branch and cover-point data, one file a test")
     return parser.parse_args()
 
 
@@ -59,6 +61,8 @@ def verilator_build(args, small):
         "-Mdir", out, "-o", "vtb_top", "-f", args.filelist, "--top", "tb_top"]
     if small:
         cmd.append("+define+CMB_SMALL")
+    if args.coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode != 0:
@@ -76,6 +80,8 @@ def run_one(args, test, binaries):
         cmd = [binary] + plusargs + [f"+verilator+seed+{seed}", "+verilator+error+limit+100"]
         if test.options["random_init"]:
             cmd.append("+verilator+rand+reset+2")
+        if args.coverage:
+            cmd.append(f"+verilator+coverage+file+{os.path.join(args.build, name + '.cov.dat')}")
     else:
         if not args.sim_cmd:
             return name, "FAIL: no --sim-cmd given", 0.0

@@ -100,11 +100,15 @@ def one_job(args, unit, defines, seed):
                  "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
                  "-Mdir", os.path.join(work, "obj"), "-o", "vtb", "-f", flat, "--top-module",
                  top, *defs]
+        if args.coverage:
+            build += ["--coverage-line", "--coverage-user"]
         code, text = run(build, os.path.join(work, "build.log"), ROOT, args.timeout)
         if code != 0:
             return tag, f"Verilator build failed, see {os.path.join(work, 'build.log')}"
         cmd = [os.path.join(work, "obj", "vtb"), f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", f"+seed={seed}"]
+        if args.coverage:
+            cmd.append(f"+verilator+coverage+file+{os.path.join(work, 'coverage.dat')}")
     else:
         cmd = shlex.split(args.sim_cmd.format(filelist=flat, top=top, seed=seed)) + defs
         cmd.append(f"+seed={seed}")
@@ -122,6 +126,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "units"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: line, branch and cover-point data in each work folder")
     args = parser.parse_args()
     if args.sim == "sim" and not args.sim_cmd:
         sys.exit("run_units: --sim-cmd is required for the simulator of record")

@@ -69,10 +69,16 @@ def jobs_of(path):
     return jobs
 
 
+def label_of(job):
+    folder = os.path.basename(os.path.dirname(job["path"]))
+    name = os.path.splitext(os.path.basename(job["path"]))[0]
+    return f"{folder}/{name}" + (f":{job['task']}" if job["task"] else "")
+
+
 def run_job(job, build, timeout):
     folder = os.path.basename(os.path.dirname(job["path"]))
     name = os.path.splitext(os.path.basename(job["path"]))[0]
-    label = f"{folder}/{name}" + (f":{job['task']}" if job["task"] else "")
+    label = label_of(job)
     workdir = os.path.join(build, f"{folder}_{name}" + (f"_{job['task']}" if job["task"] else ""))
     command = ["sby", "-f", "-d", workdir, os.path.basename(job["path"])]
     if job["task"]:
@@ -108,6 +114,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a task")
+    parser.add_argument("--skip", nargs="*", default=[],
+                        help="tasks to leave out, as printed (bridge/bridge:live)")
     parser.add_argument("proofs", nargs="*", help="sby files (default: dv/formal/*/*.sby)")
     args = parser.parse_args()
     build = os.path.abspath(args.build)
@@ -118,6 +126,13 @@ def main():
         print("formal: no proof found")
         return 1
     jobs = [job for path in paths for job in jobs_of(path)]
+    labels = [label_of(job) for job in jobs]
+    for skipped in args.skip:
+        if skipped not in labels:
+            print(f"formal: no task {skipped}")
+            return 1
+        print(f"{skipped:34} left out on request")
+    jobs = [job for job in jobs if label_of(job) not in args.skip]
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         results = list(pool.map(lambda j: run_job(j, build, args.timeout), jobs))

@@ -1,0 +1,418 @@
+#!/usr/bin/env python3
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from collections import defaultdict
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_all import CLOSING, VERDICT, known_failures  # noqa: E402
+WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
+COVER_FILE = os.path.join(ROOT, "dv", "tb", "cmb_cover.sv")
+PLAN = os.path.join(ROOT, "doc", "verification.rst")
+RTL = "rtl/"
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+COVER_LABEL = re.compile(r"^\s*(c(\d\d)_\w+)\s*:\s*$")
+
+DEFAULT_UNITS = ["march", "repair", "sched", "access", "bira", "tt", "fault", "collar"]
+
+
+class CoverageError(Exception):
+    pass
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--coverage-tool", default="verilator_coverage")
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--suites", nargs="+", choices=("top", "units"), default=["top"],
+                        help="the unit testbenches add a build each and are left out by default")
+    parser.add_argument("--units", nargs="*", default=DEFAULT_UNITS)
+    parser.add_argument("--tests", nargs="*", default=[], help="top-level cases (default: all)")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
+    parser.add_argument("--uncovered", type=int, default=25, help="uncovered areas to list")
+    parser.add_argument("--strict", action="store_true",
+                        help="fail on a missed target or a cover point not hit")
+    parser.add_argument("--reuse", action="store_true",
+                        help="report on the data already in the build folder, run nothing")
+    return parser.parse_args()
+
+
+def run_suites(args):
+    os.makedirs(args.build, exist_ok=True)
+    runs = []
+    if "top" in args.suites:
+        runs.append(("top", [sys.executable, "dv/run_tests.py", "--sim", "verilator", "--coverage",
+                             "--verilator", args.verilator, "--build",
+                             os.path.join(args.build, "top"), "--jobs", str(args.jobs),
+                             *args.tests]))
+    if "units" in args.suites:
+        runs.append(("units", [sys.executable, "dv/run_units.py", "--sim", "verilator",
+                               "--coverage", "--verilator", args.verilator, "--build",
+                               os.path.join(args.build, "units"), "--jobs", str(args.jobs),
+                               *args.units]))
+    known = known_failures()
+    failed = []
+    for name, cmd in runs:
+        start = time.time()
+        log = os.path.join(args.build, name + ".log")
+        with open(log, "w") as handle:
+            code = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+        with open(log) as handle:
+            text = handle.read()
+        bad = []
+        for line in text.splitlines():
+            match = VERDICT.match(line)
+            if match and match.group(1) == "FAIL":
+                tag = "KNOWN" if match.group(2) in known else "FAIL"
+                print(f"  {tag} {line[5:]}")
+                if tag == "FAIL":
+                    bad.append(line)
+        print(f"{name}: exit {code} in {time.time() - start:.0f} s, log {log}")
+        # listed known failures do not fail the run, anything else that went wrong does
+        if bad or (code != 0 and not CLOSING.search(text)):
+            failed.append(name)
+    return failed
+
+
+def data_files(args):
+    files = []
+    if "top" in args.suites:
+        files += sorted(glob.glob(os.path.join(args.build, "top", "*.cov.dat")))
+        stims = glob.glob(os.path.join(args.build, "top", "*.stim"))
+        if len(files) < len(stims):
+            print(f"{len(stims) - len(files)} top-level runs left no coverage data")
+    if "units" in args.suites:
+        files += sorted(glob.glob(os.path.join(args.build, "units", "verilator", "*",
+                                               "coverage.dat")))
+    if not files:
+        raise CoverageError(f"no coverage data under {args.build}")
+    return files
+
+
+def merge(args, files):
+    merged = os.path.join(args.build, "merged.dat")
+    result = subprocess.run([args.coverage_tool, "--write", merged, *files], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.exists(merged):
+        raise CoverageError(f"{args.coverage_tool} could not merge: {result.stderr.strip()}")
+    return merged
+
+
+def span_lines(text):
+    lines = set()
+    for part in text.split(","):
+        if not part:
+            continue
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(path):
+    """Coverage points keyed by source position, counts summed over module copies."""
+    points = {}
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT.match(line)
+            if not match:
+                raise CoverageError(f"{path}:{number}: cannot parse: {line[:120]}")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, sep, value = item.partition("\x02")
+                if not sep:
+                    raise CoverageError(f"{path}:{number}: cannot parse field {item!r}")
+                fields[key] = value
+            for key in ("f", "l", "t", "o"):
+                if key not in fields:
+                    raise CoverageError(f"{path}:{number}: no field {key}")
+            name = os.path.relpath(os.path.join(ROOT, fields["f"]), ROOT)
+            key = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields["o"])
+            if key not in points:
+                points[key] = {"count": 0, "span": span_lines(fields.get("S", fields["l"])),
+                               "hier": fields.get("h", "")}
+            points[key]["count"] += int(match.group(2))
+    return points
+
+
+def synthesis_regions(lines):
+    """Line numbers inside `ifndef SYNTHESIS blocks, nesting counted."""
+    inside = set()
+    depth = 0
+    nested = 0
+    for number, text in enumerate(lines, 1):
+        stripped = text.strip()
+        if depth == 0:
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                depth = 1
+                nested = 0
+                inside.add(number)
+            continue
+        inside.add(number)
+        if re.match(r"`if(n)?def\b", stripped):
+            nested += 1
+        elif stripped.startswith("`endif"):
+            if nested:
+                nested -= 1
+            else:
+                depth = 0
+    return inside
+
+
+def anchored_lines(lines, first):
+    """The anchored line, or the whole function when the line opens one."""
+    if not re.match(r"\s*function\b", lines[first - 1]):
+        return {first}
+    for number in range(first, len(lines) + 1):
+        if re.match(r"\s*endfunction\b", lines[number - 1]):
+            return set(range(first, number + 1))
+    raise CoverageError(f"no endfunction after line {first}")
+
+
+def read_waivers(sources):
+    """Waived lines per file, with the waiver that took each one."""
+    if not os.path.exists(WAIVERS):
+        raise CoverageError(f"missing {os.path.relpath(WAIVERS, ROOT)}")
+    waived = defaultdict(dict)
+    waivers = []
+    with open(WAIVERS) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = [p.strip() for p in re.split(r"\s\|\s", text, maxsplit=2)]
+            if len(parts) != 3 or not all(parts):
+                raise CoverageError(f"coverage_waivers.txt:{number}: expected 'file | anchor | "
+                                    f"reason'")
+            pattern, anchor, reason = parts
+            names = [n for n in sources if fnmatch.fnmatch(n, pattern)]
+            if not names:
+                raise CoverageError(f"coverage_waivers.txt:{number}: no RTL file {pattern}")
+            taken = 0
+            for name in names:
+                lines = sources[name]
+                if anchor == "`ifndef SYNTHESIS":
+                    hits = synthesis_regions(lines)
+                else:
+                    found = [i for i, t in enumerate(lines, 1) if anchor in t]
+                    if len(found) > 1:
+                        raise CoverageError(f"coverage_waivers.txt:{number}: '{anchor}' is on "
+                                            f"lines {found} of {name}, make it unique")
+                    hits = anchored_lines(lines, found[0]) if found else set()
+                for line in hits:
+                    waived[name][line] = (number, anchor != "`ifndef SYNTHESIS")
+                taken += len(hits)
+            if not taken:
+                raise CoverageError(f"coverage_waivers.txt:{number}: '{anchor}' not found in "
+                                    f"{pattern}")
+            waivers.append((number, pattern, anchor, reason))
+    return waived, waivers
+
+
+def measure(points, waived):
+    files = defaultdict(lambda: {"lines": {}, "branches": {}, "waived": 0, "waived_hit": []})
+    for (name, line, column, kind, comment), point in points.items():
+        if not name.startswith(RTL):
+            continue
+        entry = files[name]
+        if line in waived[name]:
+            entry["waived"] += 1
+            waiver, checked = waived[name][line]
+            if point["count"] and checked:
+                entry["waived_hit"].append((line, waiver, point["count"]))
+            continue
+        # case items count as branches, as if/else arms and ?: arms do
+        if kind == "branch" or (kind == "line" and comment == "case"):
+            entry["branches"][(line, column, comment)] = point["count"]
+        if kind in ("line", "branch"):
+            for covered in point["span"]:
+                if covered in waived[name]:
+                    continue
+                entry["lines"][covered] = max(entry["lines"].get(covered, 0), point["count"])
+    return files
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def report_files(files, target):
+    print(f"\n{'file':30} {'lines':>15} {'branches':>15}  waived")
+    totals = [0, 0, 0, 0]
+    for name in sorted(files):
+        entry = files[name]
+        lines = entry["lines"]
+        branches = entry["branches"]
+        line_hit = sum(1 for c in lines.values() if c)
+        branch_hit = sum(1 for c in branches.values() if c)
+        totals[0] += line_hit
+        totals[1] += len(lines)
+        totals[2] += branch_hit
+        totals[3] += len(branches)
+        print(f"{name:30} {line_hit:5}/{len(lines):<5}{percent(line_hit, len(lines)):5.1f}% "
+              f"{branch_hit:5}/{len(branches):<5}{percent(branch_hit, len(branches)):5.1f}%  "
+              f"{entry['waived']}")
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    print(f"{'total':30} {totals[0]:5}/{totals[1]:<5}{line_pct:5.1f}% "
+          f"{totals[2]:5}/{totals[3]:<5}{branch_pct:5.1f}%")
+    missed = []
+    for what, value in (("lines", line_pct), ("branches", branch_pct)):
+        if value < target:
+            missed.append(f"MISSED {what}: {value:.1f}% against {target:.0f}%")
+    for name, entry in sorted(files.items()):
+        for line, waiver, count in entry["waived_hit"]:
+            print(f"note: {name}:{line} is waived (waiver line {waiver}) but ran {count} times")
+    return missed
+
+
+def report_uncovered(files, sources, limit):
+    """Runs of missed lines, a missed branch counting as its line, largest first."""
+    areas = []
+    for name, entry in files.items():
+        missed = {line for line, count in entry["lines"].items() if not count}
+        missed |= {line for (line, _, _), count in entry["branches"].items() if not count}
+        known = sorted(set(entry["lines"]) | {line for line, _, _ in entry["branches"]})
+        run = []
+        for line in known:
+            if line in missed:
+                run.append(line)
+                continue
+            if run:
+                areas.append((len(run), name, run[0], run[-1]))
+            run = []
+        if run:
+            areas.append((len(run), name, run[0], run[-1]))
+    areas.sort(key=lambda a: (-a[0], a[1], a[2]))
+    print(f"\nuncovered areas, largest first ({len(areas)} in all)")
+    for size, name, first, last in areas[:limit]:
+        text = sources[name][first - 1].strip() if first <= len(sources[name]) else ""
+        print(f"{size:4}  {name}:{first}-{last}  {text[:70]}")
+
+
+def plan_bullets():
+    if not os.path.exists(PLAN):
+        raise CoverageError(f"missing {os.path.relpath(PLAN, ROOT)}")
+    with open(PLAN) as handle:
+        text = handle.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n)", text, re.M | re.S)
+    if not match:
+        raise CoverageError("no 'Cover points' section in doc/verification.rst")
+    bullets = []
+    for line in match.group(1).splitlines():
+        if line.startswith("* "):
+            bullets.append(line[2:].strip())
+        elif bullets and line.startswith("  ") and line.strip():
+            bullets[-1] += " " + line.strip()
+    if not bullets:
+        raise CoverageError("the 'Cover points' section lists no cover point")
+    return bullets
+
+
+def report_covers(points):
+    if not os.path.exists(COVER_FILE):
+        raise CoverageError(f"missing {os.path.relpath(COVER_FILE, ROOT)}")
+    with open(COVER_FILE) as handle:
+        labels = [m.group(1) for m in map(COVER_LABEL.match, handle) if m]
+    counts = defaultdict(int)
+    cover_name = os.path.relpath(COVER_FILE, ROOT)
+    for (name, _, _, kind, comment), point in points.items():
+        if name == cover_name and kind == "user":
+            label = comment.split(".")[-1]
+            counts[label] += point["count"]
+    unknown = sorted(set(counts) - set(labels))
+    if unknown:
+        raise CoverageError(f"cover data names unknown cover points: {' '.join(unknown)}")
+    bullets = plan_bullets()
+    missed = []
+    hit_total = 0
+    print("\ncover points of the test plan")
+    for index, bullet in enumerate(bullets, 1):
+        mine = [l for l in dict.fromkeys(labels) if int(l[1:3]) == index]
+        hit = [l for l in mine if counts.get(l)]
+        hit_total += len(hit)
+        print(f"{index:2}. {bullet[:90]}{'...' if len(bullet) > 90 else ''}")
+        if not mine:
+            print("    MISSED: no cover property written")
+            missed.append(f"{index:02d}")
+        for label in mine:
+            count = counts.get(label, 0)
+            if label not in counts:
+                print(f"    MISSED {label}: not elaborated in any run")
+                missed.append(label)
+            elif count == 0:
+                print(f"    MISSED {label}")
+                missed.append(label)
+            else:
+                print(f"    hit    {label} ({count})")
+    stray = [l for l in labels if not 1 <= int(l[1:3]) <= len(bullets)]
+    if stray:
+        raise CoverageError(f"cover points outside the plan's {len(bullets)} items: "
+                            f"{' '.join(stray)}")
+    total = len(dict.fromkeys(labels))
+    print(f"cover points hit: {hit_total} of {total}, MISSED {len(missed)}")
+    return missed
+
+
+def main():
+    args = parse_args()
+    for tool in (args.verilator, args.coverage_tool):
+        if shutil.which(tool.split()[0]) is None:
+            print(f"run_coverage: {tool} not found")
+            return 2
+    try:
+        start = time.time()
+        failed = []
+        if not args.reuse:
+            if os.path.isdir(args.build):
+                shutil.rmtree(args.build)
+            failed = run_suites(args)
+        merged = merge(args, data_files(args))
+        points = read_points(merged)
+        sources = {}
+        for path in sorted(glob.glob(os.path.join(ROOT, RTL, "*.sv"))):
+            with open(path) as handle:
+                sources[os.path.relpath(path, ROOT)] = handle.read().splitlines()
+        waived, waivers = read_waivers(sources)
+        files = measure(points, waived)
+        if not files:
+            raise CoverageError("the data holds no point of the RTL")
+        missed = report_files(files, args.target)
+        absent = sorted(set(sources) - set(files))
+        if absent:
+            print(f"no coverage point in: {' '.join(absent)}")
+        report_uncovered(files, sources, args.uncovered)
+        missed += report_covers(points)
+        print(f"\nexclusions ({len(waivers)}), from {os.path.relpath(WAIVERS, ROOT)}")
+        for number, pattern, anchor, reason in waivers:
+            print(f"  {pattern}: {anchor}  ({reason})")
+    except CoverageError as error:
+        print(f"run_coverage: {error}")
+        return 2
+    print(f"\ncoverage took {time.time() - start:.0f} s")
+    for line in missed:
+        if not line.startswith("MISSED"):
+            continue
+        print(line)
+    if failed:
+        print(f"FAIL: runs failed in {' '.join(failed)}, so the figures are incomplete")
+        return 1
+    if args.strict and missed:
+        print(f"FAIL: {len(missed)} targets or cover points missed (--strict)")
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
