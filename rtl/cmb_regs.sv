@@ -152,6 +152,19 @@ module cmb_regs #(
   assign acc_wdata   = apb_access ? apb_wdata_q : tap_req_i.wdata;
   assign acc_strb_ok = ~apb_access | apb_strb_ok_q;
 
+  // read decode
+  // The APB index is decoded in the setup phase along with the request, so that the read mux
+  // starts from one-hot flops. The bridge index comes from flops of the bridge and is decoded
+  // in the access cycle.
+  read_sel_t apb_read_sel_q;
+  read_sel_t acc_read_sel;
+
+  always_ff @(posedge clk_i) begin
+    if (apb_take) apb_read_sel_q <= read_select(paddr_i[REG_ADDR_W-1:2]);
+  end
+
+  assign acc_read_sel = apb_access ? apb_read_sel_q : read_select(tap_req_i.addr[REG_ADDR_W-1:2]);
+
   // unit state seen by the rules
   logic run_active;
   logic post_active;
@@ -277,7 +290,7 @@ module cmb_regs #(
   cmb_regs_read #(
       .CFG(CFG)
   ) u_read (
-      .index_i       (acc_index),
+      .sel_i         (acc_read_sel),
       .hw_i          (hw_i),
       .run_active_i  (run_active),
       .post_active_i (post_active),
@@ -475,9 +488,11 @@ module cmb_regs #(
     end else begin
       apb_ready_q <= apb_access;
       tap_ack_q   <= tap_access;
+      // A refused read is unmapped and already reads zero, which keeps the write rules off the
+      // read data path.
       if (acc_valid) begin
         rsp_err_q   <= refuse;
-        rsp_rdata_q <= (acc_write || refuse) ? '0 : read_word;
+        rsp_rdata_q <= acc_write ? '0 : read_word;
       end
     end
   end
@@ -569,6 +584,12 @@ module cmb_regs #(
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pready_o && (pwrite_i || pslverr_o) |-> prdata_o == '0);
+
+  // read decode
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acc_valid |-> acc_read_sel == read_select(acc_index));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acc_valid && !acc_write && !mapped |-> read_word == '0);
 
   // bridge
   assert property (@(posedge clk_i) disable iff (!rst_ni) tap_ack_o |-> tap_req_i.valid);

@@ -52,6 +52,23 @@ package cmb_regs_pkg;
   localparam logic [INDEX_W-1:0] IDX_ECC_CNT0 = 10'h100;
   localparam logic [INDEX_W-1:0] IDX_ORIGIN0 = 10'h120;
 
+  // read decode, by block of 32 words and by word in the block, ORIGIN being the last block
+  localparam int unsigned BLOCK_SHIFT = 5;
+  localparam int unsigned BLOCK_WORDS = 2 ** BLOCK_SHIFT;
+  localparam int unsigned NUM_BLOCKS = 32'(IDX_ORIGIN0) / BLOCK_WORDS + 1;
+
+  typedef struct packed {
+    logic [NUM_BLOCKS-1:0]  block;
+    logic [BLOCK_WORDS-1:0] word;
+  } read_sel_t;
+
+  function automatic read_sel_t read_select(logic [INDEX_W-1:0] index);
+    read_sel_t sel;
+    sel.block = NUM_BLOCKS'(1) << index[INDEX_W-1:BLOCK_SHIFT];
+    sel.word  = BLOCK_WORDS'(1) << index[BLOCK_SHIFT-1:0];
+    return sel;
+  endfunction
+
   // event bits
   localparam int unsigned EV_RUN_DONE = 0;
   localparam int unsigned EV_RUN_FAIL = 1;
