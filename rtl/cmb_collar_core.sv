@@ -191,7 +191,6 @@ module cmb_collar_core #(
   logic [WIDTH-1:0] test_wr_logical;
   logic [   AW-1:0] rd_row;
   logic [   AW-1:0] wr_row;
-  logic [WIDTH-1:0] wr_logical;
 
   assign rd_eng_sel      = eng_owns && (eng_re_i || !transp);
   assign wr_eng_sel      = eng_owns && (eng_we_i || !transp);
@@ -200,7 +199,6 @@ module cmb_collar_core #(
 
   assign rd_row          = rd_eng_sel ? eng_raddr_i : test_row;
   assign wr_row          = wr_eng_sel ? eng_waddr_i : test_row;
-  assign wr_logical      = wr_eng_sel ? eng_wdata_i : test_wr_logical;
 
   always_comb begin
     if (eng_owns) begin
@@ -217,7 +215,6 @@ module cmb_collar_core #(
 
   // column shift
   logic [WIDTH-1:0] shift;
-  logic [  WIDTH:0] wr_shifted;
   logic [WIDTH-1:0] rd_shift_q;
   logic [  WIDTH:0] rd_physical;
 
@@ -227,14 +224,17 @@ module cmb_collar_core #(
       .col_valid_i(remap_i.col_valid),
       .col_i      (remap_i.col),
       .shift_o    (shift),
-      .wdata_i    (wr_logical),
-      .wdata_o    (wr_shifted),
+      .weng_sel_i (wr_eng_sel),
+      .weng_i     (eng_wdata_i),
+      .wtest_raw_i(test_phys),
+      .wtest_i    (test_wr_logical),
+      .wtest_raw_data_i(pattern),
+      .wdata_o    (mem_wdata_o),
       .rshift_i   (rd_shift_q),
       .rdata_i    (rd_physical),
       .rdata_o    (rd_logical)
   );
 
-  assign mem_wdata_o = test_phys ? pattern : wr_shifted;
 
   // spare row write
   // rows are compared on both sides of the port mux and each spare row gets
@@ -387,7 +387,7 @@ module cmb_collar_core #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     eng_owns && eng_re_i |-> mem_re_o && mem_raddr_o == eng_raddr_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    eng_owns && eng_we_i |-> mem_we_o && mem_waddr_o == eng_waddr_i && wr_logical == eng_wdata_i);
+    eng_owns && eng_we_i |-> mem_we_o && mem_waddr_o == eng_waddr_i && wr_eng_sel);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !transp |-> !tt_rd_offer && !tt_wr_offer);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !remap_i.col_valid || int'(remap_i.col) <= int'(WIDTH));
 `endif

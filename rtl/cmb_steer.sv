@@ -4,7 +4,11 @@ module cmb_steer #(
     input  logic                      col_valid_i,
     input  logic [cmb_pkg::COL_W-1:0] col_i,
     output logic [         WIDTH-1:0] shift_o,
-    input  logic [         WIDTH-1:0] wdata_i,
+    input  logic                      weng_sel_i,
+    input  logic [         WIDTH-1:0] weng_i,
+    input  logic                      wtest_raw_i,
+    input  logic [         WIDTH-1:0] wtest_i,
+    input  logic [           WIDTH:0] wtest_raw_data_i,
     output logic [           WIDTH:0] wdata_o,
     input  logic [         WIDTH-1:0] rshift_i,
     input  logic [           WIDTH:0] rdata_i,
@@ -21,13 +25,23 @@ module cmb_steer #(
   // write, logical to physical
   // the replaced column keeps its unshifted bit and column WIDTH always takes
   // the top logical bit, so every physical bit is driven
-  always_comb begin
-    wdata_o[0]     = wdata_i[0];
-    wdata_o[WIDTH] = wdata_i[WIDTH-1];
+  function automatic logic [WIDTH:0] to_physical(logic [WIDTH-1:0] data, logic [WIDTH-1:0] shift);
+    logic [WIDTH:0] phys;
+    phys[0]     = data[0];
+    phys[WIDTH] = data[WIDTH-1];
     for (int unsigned p = 1; p < WIDTH; p++) begin
-      wdata_o[p] = shift_o[p-1] ? wdata_i[p-1] : wdata_i[p];
+      phys[p] = shift[p-1] ? data[p-1] : data[p];
     end
-  end
+    return phys;
+  endfunction
+
+  // Both words are shifted before the engine's write enable picks one, so the
+  // enable, which arrives late from the port and fans out to every bit, meets
+  // a single mux level on its way to the macro.
+  logic [WIDTH:0] wtest_phys;
+
+  assign wtest_phys = wtest_raw_i ? wtest_raw_data_i : to_physical(wtest_i, shift_o);
+  assign wdata_o    = weng_sel_i ? to_physical(weng_i, shift_o) : wtest_phys;
 
   // read, physical to logical
   always_comb begin
