@@ -17,12 +17,12 @@ synchronous to the engine clock.
            |           |     |  cmb_ijtag     |   | repair     |
            |           |     |  cmb_bridge    |   | registers  |
            +-----+-----+     +----------------+   +----+-------+
-                 |                                     | remap
-           +-----v-----+     +-------------+           |
-           | cmb_sched |---->| cmb_march   |           |
-           | POST waves|     | sequencer,  |           |
-           +-----------+     | tree, order |           |
-                             +--+-------^--+           |
+                 |                                   ^ | remap
+           +-----v-----+     +-------------+  runs   | |
+  quiesce  | cmb_sched |---->| cmb_march   |<--------+ |
+  <------->| windows,  |     | sequencer,  |           |
+  ECC ---->| slices    |     | tree, order |           |
+           +-----------+     +--+-------^--+           |
                           ops   |       | records      |
            engine  +------------v-------+--------------v--------+  macros
           ========>| 16 x cmb_collar_2p  8 x cmb_collar_1p      |=========>
@@ -40,11 +40,15 @@ synchronous to the engine clock.
    March engine           ``cmb_march`` and its submodules               program store, March C- table, op
                                                                          sequencing, distribution tree, fail
                                                                          order, stop-on-fail, capture
-   repair manager         ``cmb_repair``                                 fuse load and repair register file
-   scheduler              ``cmb_sched``                                  POST waves under the budget, release
-                                                                         wait, software runs
+   repair manager         ``cmb_repair``, ``cmb_repair_flow``            fuse load, repair register file,
+                                                                         spare tests, apply, retest
+   scheduler              ``cmb_sched``, ``cmb_sched_win``,              POST waves under the budget, release
+                          ``cmb_qsc``, ``cmb_ecc``                       wait, quiesce windows, software
+                                                                         runs, slicing, ECC triggers
    access and registers   ``cmb_access``, ``cmb_tap``, ``cmb_ijtag``,    IEEE 1149.1 TAP, SIB network, TCK to
-                          ``cmb_bridge``, ``cmb_regs``, ``cmb_sync``     clock handshake, APB register file
+                          ``cmb_bridge``, ``cmb_regs``,                  clock handshake, APB register file
+                          ``cmb_regs_read``, ``cmb_regs_pkg``,
+                          ``cmb_sync``
    transparent tester     ``cmb_tt_word`` (in each history collar),      one-word read, complement, check and
                           ``cmb_transparent``                            restore on idle slots, sweep control
    redundancy analyzer    ``cmb_bira``, ``cmb_bira_lane``,               bounded fail stores with online
@@ -53,10 +57,6 @@ synchronous to the engine clock.
                                                                          job retry
    common                 ``cmb_pkg``, ``cmb_top``                       configuration, types, top level
    ====================== ============================================== ==========================================
-
-The repair merge, spare tests and retest, the quiesce handshake, slicing and
-ECC-triggered tests are not yet built. Their ports exist on ``cmb_top``, and
-the quiesce request is driven inactive.
 
 Configuration
 -------------
@@ -81,10 +81,15 @@ read was issued. The remap compare runs beside the address path and only
 feeds registers, so it never lengthens the path to the macro.
 
 The two spare rows of a macro are flops in ``cmb_spare_rows``. A write to a
-remapped row writes the spare row in the same cycle (and the macro row,
-which is then unused). The spare word for a read is registered at issue, so
-a read and a write of one remapped row in one cycle return the old data, as
-the macro does.
+remapped row also writes the macro row, which is then unused. The spare row
+takes the write one cycle after issue through a registered write stage, so
+the remap compare drives two flops instead of the enables of a whole row. A
+read registers only which spare row it needs and selects that row in its
+return cycle. The two delays match, so a read sees exactly the writes issued
+before it: a read and a write of one remapped row in one cycle return the
+old data, as the macro does, and a read in the next cycle returns the new
+data. A forwarding mux would do the same for plain data, but it would hide
+a stuck cell of the spare row on that read, which the row itself shows.
 
 The test path is registered at every stage. An op from the distribution
 tree enters the collar's op register and goes to the macro (or to a spare
@@ -164,12 +169,40 @@ in waves of ``BUDGET`` macros, deepest class first, or waits for the release
 bit when POST is disabled. The wave order is a constant table built from the
 configuration, walked by a registered pointer.
 
+After ``mem_ready_o`` every destructive run needs a quiesce window.
+``cmb_qsc`` runs the four-phase handshake and its time-out, and the
+scheduler picks the next request from the waiting software run, a due slice
+or table test and the pending repairs, in that order. The window is the set
+of requested macros whose stream was not live at the acknowledge. The
+scheduler makes the window's own run, waits for the analyzer, then hands the
+window to the repair manager and drops the request only when no pending
+repair of a window macro is left. During POST and while the block waits for
+the release, every macro counts as being in the window.
+
+The repair manager keeps one pending repair per macro, taken from the
+analyzer's proposal. It carries out one repair at a time as a short
+sequence of runs on that macro, each requested from the scheduler: the spare
+test in physical space, a re-analysis when the spare test found a new bad
+cell, the apply and the retest. The spare test's fail records are read
+straight from the macro's collar and merged into the analyzer's defect
+record. A pending repair is offered to the analyzer as must-repair lines
+whenever a lane is bound to its macro, so a second sighting of the same
+fault is absorbed. The allocator runs again on a fail map rebuilt by the
+re-analysis rather than on a kept one, which costs one March of the macro
+and needs no extra fail store.
+
+``cmb_ecc`` counts correctable events per macro and keeps a trigger per
+macro. A history trigger becomes a TARGET_GO of the transparent tester, and
+a table trigger makes a test of the tables due.
+
 Fault response
 --------------
 
-``cmb_fault`` registers an edge of each macro's verdict to unrepairable and
-updates the fences in the next cycle, so a fence follows the analyzer's
-result by two cycles. The fenced history macros are added to the macros
+``cmb_fault`` registers each unrepairable result, from the analyzer's
+write of an ``ANA`` word or from the repair manager, and updates the fences
+in the next cycle, so a fence follows the result by two cycles. It acts on
+every result rather than on a change of the verdict, so a fence that
+software cleared comes back. The fenced history macros are added to the macros
 that the transparent tester passes over, and a collar under transparent
 test keeps its mode until the tester has left it at a word boundary, so the
 fence never cuts a word between its complement and its restore.
@@ -196,49 +229,51 @@ Timing
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
 at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
 engine clock and leave the collar 30% of the cycle for its functional path.
-Before layout the design holds 139,358 cells and 35,561 registers. With the
-wires of the synthesis report, which leaves high fan-out nets unbuffered, the
-worst setup slack is -15.3 ps on ``clk_i`` and +5.8 ns on ``tck_i``. The
-synthesis tool's own layout estimate, which buffers those nets, meets the
-clock with 0.6 ps to spare.
+Before layout the design holds 153,731 cells and 37,714 registers, and every
+path meets the clock, with the wires of the synthesis report, which leaves
+high fan-out nets unbuffered. The worst setup slack is +20.3 ps on
+``clk_i``, +166.7 ps on the port-to-port paths and +5.8 ns on ``tck_i``.
 
 .. table::
 
-   ========================= ====================================================== ==========
-   unit                      worst path                                             slack (ps)
-   ========================= ====================================================== ==========
-   collars                   ``eng_hash_addr_i`` to the spare-row flops (remap      -15.3
-                             compare, then the write enable fanned out to a whole
-                             row)
-   access and registers      ``u_regs.apb_req_q`` to ``u_regs.rsp_rdata_q`` (read   23.4
-                             mux of the register file)
-   repair manager            ``fuse_ack_i`` to ``u_repair.load_idx_q``              364.1
-   March engine              ``u_march.state_q`` to the capture                     775.2
-   scheduler                 ``u_sched.start_ok_q`` to ``u_sched.march_run_q``      1049.7
-   ========================= ====================================================== ==========
+   ==================== =================================================== ========== ==========
+   unit                 worst path ending in the unit                       ending in  starting in
+                                                                            (ps)       (ps)
+   ==================== =================================================== ========== ==========
+   access and registers ``u_regs.apb_req_q`` to ``u_regs.repair_fresh_q``   20.3       20.3
+                        (write rules of a ``REPAIR`` write)
+   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       244.5      170.6
+   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  359.6      285.6
+   analyzer             ``u_bira.mask_q`` to the lane binding               377.1      377.1
+   collars              compare mask to the fail record                     499.3      287.7
+   transparent tester   ``u_transparent.macro_q`` to the pass counts        635.9      298.5
+   March engine         element register to the row counter                 672.5      360.2
+   fault response       verdict register to ``mce_o``                       1613.0     409.8
+   ==================== =================================================== ========== ==========
 
 .. table::
 
    ============================== ============ ========
    functional path                collar delay slack
    ============================== ============ ========
-   history read and write address 40.3 ps      584.6 ps
-   history write data             131.8 ps     493.1 ps
-   history read data              176.4 ps     448.5 ps
-   hash-head read data            173.4 ps     451.5 ps
-   Huffman read data              174.3 ps     450.6 ps
+   history read and write address 40.4 ps      584.5 ps
+   history write data             117.7 ps     507.2 ps
+   history read data              211.7 ps     413.2 ps
+   hash-head write data           104.7 ps     520.2 ps
+   hash-head read data            182.9 ps     442.0 ps
+   Huffman write data             153.7 ps     471.2 ps
+   Huffman read data              183.5 ps     441.4 ps
    ============================== ============ ========
 
-Two paths were pipelined after the first runs. The APB request is registered
-in the setup phase so that the decode and the read mux start from flops (a
+Several paths were pipelined or restructured after synthesis runs. The APB
+request is registered in the setup phase and decoded there into block and
+word selects, so the read mux is an AND-OR of registered selects (a
 transfer whose setup phase falls in reset is taken in its first access cycle
-and gets a second wait state), and the row range of a software run is
-registered so that the START check does not wait for the depth search. The
-analyzer's allocation registers the picked rows before it places them, so a
-result is written six cycles after its lane enters the allocator.
-
-The spare-row write path is the one that misses. Its fix, when the layout
-confirms the miss, is to register the spare-row write and forward the
-pending word to a read of the same row. That changes when a stuck cell of a
-spare row is seen by a read in the cycle after a write, so it waits for the
-reference model to follow. The layout has not been run.
+and gets a second wait state). The row range of a software run is registered
+so that the START check does not wait for the depth search. The analyzer's
+allocation registers the picked rows before it places them. The spare-row
+write is registered, as the collar section describes. The engine's write
+enable selects between two words that are already column-shifted, so it
+meets one mux level on its way to the macro. The ECC unit picks its next
+target by isolating the lowest set bit instead of walking the macros. The
+layout has not been run.

@@ -4,11 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who took no part in it
 and had only the requirements and the plan. Each row is a failing case that
 they showed, its severity, the change made and the test or run that covers it.
-Rows R-15 to R-20 come from a second review of the plan, and rows R-21 to
+Rows R-15 to R-20 come from a second review of the plan, rows R-21 to
 R-29 from a review of the specification after the transparent tester, the
-analyzer and the fault response were added. A row whose test is
-marked *planned* covers a unit that is not yet built, and its rule is already
-in the specification.
+analyzer and the fault response were added, rows R-30 to R-32 from a
+reading of the landed RTL against the specification, and rows R-33 to R-40
+from a review of the repair flow, quiesce handshake and scheduling
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +28,8 @@ in the specification.
      - high
      - Lines of a pending repair count as covering in the analyzer lane.
        ECC-triggered tests of a macro with a pending repair are held.
-     - planned: top-level test of a stuck bit on a live stream found by the
-       tester, with ECC events and several sweeps before release
+     - ``tb_bira`` (seeded lanes), ``tb_sched`` (held ECC triggers),
+       ``repair_live``
    * - R-02
      - Three stuck cells in distinct rows and columns each fail the three
        reads of March C- at 0, giving nine records. No must-repair rule fires
@@ -45,9 +46,9 @@ in the specification.
      - Leaving transparent mode or a remap change ends the word at a word
        boundary (see R-15). The tester moves only at a word boundary, and a
        March run waits until the tester has left its history macros.
-     - ``tb_tt`` stop cases, ``tt_stop``, the Murphi models. The remap part
-       is planned with the repair manager, because remaps change only at
-       the fuse load in this release
+     - ``tb_tt`` stop cases, ``tt_stop``, the Murphi models; for the remap,
+       ``tb_sched`` (window macros held from the tester until it has left
+       them) and ``repair_live``
    * - R-04
      - Software rewrites the program store element by element while a slice
        runs it, or leaves a program with no reads, and the slice, spare test
@@ -58,7 +59,7 @@ in the specification.
        software runs only and is refused while one runs. Automatic runs never
        write the capture.
      - ``tb_march`` (automatic runs take the table and never load the
-       capture); the lock part is planned with the slicing timer
+       capture), ``lock_slice``
    * - R-05
      - Software starts a March on a macro of a live stream. No run is active,
        so the start is accepted and the engine's reads of that stream return
@@ -66,7 +67,7 @@ in the specification.
      - medium
      - Software runs after ``mem_ready_o`` go through the quiesce handshake,
        and macros of live streams are dropped and reported.
-     - planned with the quiesce handshake (known issue)
+     - ``tb_sched``, ``sw_live_drop``
    * - R-06
      - Done and fail cross to TCK through separate synchronizers. A
        Capture-DR between their arrivals reads done with no fail.
@@ -106,8 +107,8 @@ in the specification.
      - medium
      - Spare defects are recorded per cell, and a partly bad spare is used
        where the other spare type covers its bad cells.
-     - the 2,000-map agreement run with spare defects, ``tb_bira``; the spare
-       test that records defects is planned with the repair manager
+     - the 2,000-map agreement run with spare defects, ``tb_bira``,
+       ``tb_repair``, ``repair_spare_bad``
    * - R-11
      - With the word sequencer in a central unit, a transparent word cost 14
        to 17 cycles at 50% idle, over the pass requirement.
@@ -129,8 +130,7 @@ in the specification.
      - medium
      - With ``post_en_i`` low, ``mem_ready_o`` waits for a release bit after
        the fuse load.
-     - ``post_disabled`` test; restoring fences is planned with the fault
-       response
+     - ``post_disabled``, ``restore_release``
    * - R-14
      - The budget register and the software mask had no limit, so more macros
        than analyzer lanes could run at once.
@@ -157,17 +157,19 @@ in the specification.
      - A request is never withdrawn before its ack. After a time-out the
        request and its fields are held until the ack rises, the grant is
        released unused and the block waits for the ack to fall.
-     - planned: quiesce tests with a late ack and a time-out
+     - ``tb_sched``, ``qsc_late_ack``, ``qsc_timeout``
    * - R-17
      - The allocator must run again after a spare test, but the lane that
        held the macro's fails has been rebound to other macros and gives a
        clean verdict.
      - high
-     - Fail entries and must-repair lines of a failing macro are kept, tagged
-       by macro, until its repair passes the retest. Spare-test results go to
-       the defect registers.
-     - planned: POST with a multi-bit fail and a bad spare row found by the
-       spare test
+     - Spare-test results go to the defect record, and the allocator runs
+       again on a fail map rebuilt by an analyzed run of the macro in the
+       same window. This replaced the first fix, which kept fail entries
+       tagged by macro, because a rerun needs no extra fail store and cannot
+       hold a stale map.
+     - ``tb_repair``, ``repair_spare_bad`` (POST waves rebind the lanes
+       before the spare test)
    * - R-18
      - A bad cell of a spare column already in use is covered by that same
        column in the allocation, so a repair that changes nothing is
@@ -245,7 +247,7 @@ in the specification.
        for ``QSC_TIMEOUT`` cycles in a row, and an acknowledge that rises
        before any request is waited out. A time-out meeting an acknowledge is a
        grant.
-     - planned with the quiesce handshake
+     - ``tb_sched``, ``qsc_late_ack``
    * - R-27
      - The last POST wave finds an unrepairable macro. ``mem_ready_o`` rose
        with the wave's end, so the macro served jobs before its fence, and
@@ -259,12 +261,110 @@ in the specification.
      - ``rst_ni`` falls between W1 and W2 of a transparent word, and the word
        keeps ``~D``.
      - low
-     - No design change. The specification states that the word under test is
-       lost with an engine-domain reset, as the engine's own state is.
-     - none
+     - No design change. The engine shares ``rst_ni`` and abandons every job
+       with it, so the specification makes the macro contents scratch across
+       that reset (see R-32).
+     - ``reset_tt_window``
+   * - R-30
+     - The collar's spare-row write enable is decoded from the engine address
+       through the remap compare and fanned out to a whole spare row, and
+       misses 480 MHz by 15.3 ps before layout.
+     - medium
+     - The spare-row write is registered one stage, and the pending word is
+       forwarded to a read of the same spare row in the next cycle, so the
+       ports see no change.
+     - ``tb_collar`` forwarding cases, ``fwd_hist``, ``fwd_table``,
+       ``make synth``
+   * - R-31
+     - A history macro is unrepairable and its stream fenced. Software clears
+       the fence, and the next transparent pass on the macro is unrepairable
+       again. The fault response fenced on a change of the verdict, saw none,
+       and left the bad macro in service.
+     - high
+     - Every unrepairable result of a run, a pass or the repair flow fences,
+       whatever the earlier verdict.
+     - ``tb_fault``, ``fence_again_tt``, ``fence_again_run``,
+       ``fence_again_table``
+   * - R-32
+     - The known issues said that ``rst_ni`` between W1 and W2 leaves a word
+       complemented, while ``reset_midrun`` let the engine read data written
+       before the reset, so the project assumed that history survives the
+       reset.
+     - medium
+     - The specification makes the macro contents scratch across ``rst_ni``
+       (the engine abandons its jobs with it). The reference model voids them
+       at reset and ``reset_midrun`` checks only data written after it.
+     - ``reset_midrun``, ``reset_tt_window``
    * - R-29
      - TARGET_GO outcomes were open: a target of 16 or more, a blocked
        target, a second TARGET_GO, the pass that was cut short.
      - low
      - The specification gives each outcome as the design behaves.
      - ``tb_tt`` sweep cases, ``tt_regs``
+   * - R-33
+     - A ``REPAIR`` restore write lands during a software run and changes the
+       remap under it, so a sound macro gives multi-bit fails and is fenced. A
+       restore after a software run left a pending repair is erased when that
+       repair is applied.
+     - high
+     - ``REPAIR`` writes are refused while a software run is active or waiting
+       or a repair is being carried out, and an accepted write drops the
+       macro's pending repair.
+     - ``tb_access``, ``tb_repair``, ``restore_release``
+   * - R-34
+     - RELEASE written during a software run before ``mem_ready_o`` raises
+       ``mem_ready_o`` mid-run, so jobs start on macros that the run holds,
+       outside any window.
+     - high
+     - RELEASE is taken only when no software run is active or waiting, the
+       analyzer is idle and no repair is pending or being carried out.
+     - ``tb_sched``, ``restore_release``
+   * - R-35
+     - A pending repair is seeded into a lane, new fails make a second must-
+       repair column, and the seeded lane ends unrepairable, fencing a macro
+       that an unseeded analysis would repair.
+     - medium
+     - A seeded lane's unrepairable verdict is no unrepairable result. The
+       pending repair is kept and its repair starts with an unseeded re-
+       analysis.
+     - ``tb_bira``, ``tb_fault``, ``tb_repair``, ``tt_defects``
+   * - R-36
+     - Two multi-bit rows and a spare row known bad at one column leave no
+       residual fail, so the allocator never tries that column as the column
+       entry and reports unrepairable, although the column entry and both spare
+       rows cover it.
+     - medium
+     - The single bad column of each spare row is tried as a column entry after
+       the residual-fail columns.
+     - ``tb_bira``, the 2,000-map agreement run (now 2,000 of 2,000)
+   * - R-37
+     - Before ``mem_ready_o`` a START accepted while a repair is being carried
+       out must launch within three cycles while the next repair run must
+       launch within eight, on the same macro.
+     - medium
+     - Repairs before ``mem_ready_o`` run after the last POST wave or while no
+       software run is active or waiting, and a START accepted during a repair
+       launches after it ends.
+     - ``tb_sched``
+   * - R-38
+     - ``ECC_THRESH`` is set below a count that has already passed it, and the
+       equality compare never fires again until reset.
+     - medium
+     - A count at or above the threshold after an event triggers.
+     - ``tb_sched``, ``ecc_thresh``
+   * - R-39
+     - An ECC-triggered history pass is cleared when its TARGET_GO is made,
+       then replaced by software's TARGET_GO or cut short, and is lost. Lowest-
+       first service starves the other macros.
+     - medium
+     - A trigger clears only when a pass over its macro ends, and triggered
+       macros are served in rotation.
+     - ``tb_sched``, ``ecc_thresh``
+   * - R-40
+     - The job scheduler holds its acknowledge high after the request falls.
+       Every new request waits for it to fall and the time-out, which counts
+       only from a raised request, never fires, so the block hangs silently.
+     - medium
+     - The time-out also runs while the block waits for the acknowledge to
+       fall. It raises the event once and ends a waiting software run.
+     - ``tb_sched``

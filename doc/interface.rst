@@ -6,8 +6,7 @@ macros. Every macro port passes through a collar in the block, so the engine
 reaches its memories through the block and the macros hang off the block's
 macro-side ports. This document gives what is seen at the ports and in the
 registers. Sizes are those of the default configuration (``CMB_CFG_DEFAULT``
-in ``cmb_pkg``). The parts marked *not yet built* are specified here and
-listed in the README's known issues.
+in ``cmb_pkg``).
 
 Macros
 ------
@@ -42,12 +41,13 @@ reset by ``rst_ni``.
    ============================ ==================================================
    ``rst_ni`` asserted alone    All engine-domain state returns to reset: runs
                                 stop, remap entries clear, registers take their
-                                reset values. Spare row contents are kept but
-                                unused until a remap names them. The TAP side
-                                sees target-ready fall within three TCK cycles,
-                                aborts an access in flight (access error set,
-                                busy cleared) and launches none until
-                                target-ready is back.
+                                reset values. The TAP side sees target-ready
+                                fall within three TCK cycles, aborts an access
+                                in flight (access error set, busy cleared) and
+                                launches none until target-ready is back.
+                                Target-ready rises again only after the TAP
+                                side has seen it low, so a reset of a single
+                                cycle is seen too.
    ``rst_ni`` released          The budget is loaded from ``post_budget_i``, the
                                 fuses are read, then POST runs (``post_en_i``
                                 high) or the block waits for the release bit.
@@ -58,6 +58,15 @@ reset by ``rst_ni``.
                                 that the engine half had already taken completes
                                 once. No access is created by the reset.
    ============================ ==================================================
+
+The contents of the macros and of their spare rows are not kept across an
+``rst_ni`` reset. The engine shares
+this reset and abandons every job with it, so the history and the tables are
+scratch data: POST overwrites them, and a word that the transparent tester
+had complemented stays complemented. After reset the engine reads no word
+that it has not written since, and the contents of a word it has not written
+are unspecified. The quiesce handshake also restarts, as its own section
+describes.
 
 While ``rst_ni`` is low, ``pready_o`` is low, the engine read data ports read
 zero and the macro ports are idle.
@@ -142,9 +151,10 @@ Job scheduler, ECC and error outputs
    =================== === ===== ===================================================
    port                dir width description
    =================== === ===== ===================================================
-   ``qsc_req_o``       out 1     quiesce request (not yet built, held low)
-   ``qsc_streams_o``   out 8     streams of the request (not yet built, zero)
-   ``qsc_tables_o``    out 1     hash and Huffman tables requested (not yet built)
+   ``qsc_req_o``       out 1     quiesce request
+   ``qsc_streams_o``   out 8     streams of the request, stable while requested
+   ``qsc_tables_o``    out 1     hash and Huffman tables requested, stable while
+                                 requested
    ``qsc_ack_i``       in  1     quiesce acknowledge
    ``stream_live_i``   in  8     history of the stream is live for a continued job
    ``ecc_ce_i``        in  24    one-cycle correctable ECC event per macro
@@ -291,7 +301,8 @@ what was written. ``W1`` bits act when written with one and read zero.
    0x0BC    ``PROG15``     RW     March element 15
    0x100    ``FAIL_CNT0``  RO     [7:0] saturating fail count of collar 0
    ...      ...            ...    one word per macro, to 0x15C
-   0x180    ``REPAIR0``    RO     repair state of macro 0, fuse word layout
+   0x180    ``REPAIR0``    RO/RW  repair state of macro 0, fuse word layout,
+                                  writable while ``WAIT_RELEASE`` is set
    ...      ...            ...    one word per macro, to 0x1DC
    ======== ============== ====== ==================================================
 
@@ -330,7 +341,10 @@ what was written. ``W1`` bits act when written with one and read zero.
    6    FUSE_ERR     a fuse word or one of its fields was dropped
    7    TT_FAIL      a transparent check failed
    8    TT_PASS      a transparent pass ended
+   9    REPAIR       a remap was applied
+   10   ECC          an ECC event triggered a test
    11   FENCE        the block fenced a stream
+   12   QSC_TIMEOUT  a quiesce request timed out
    ==== ============ ===========================================================
 
 ``irq_o`` is high while ``EVENT & IRQ_EN`` is non-zero.
@@ -351,7 +365,10 @@ refused:
   ``ADDR_LO``, ``ADDR_HI`` or the compare mask while a software run is active,
   or a write to ``PROG0`` to ``PROG15`` before the fuse load and POST are done;
 * a write to ``MASK`` with more than ``max_active`` (8) bits set;
-* a write to ``BUDGET`` of 0 or more than ``max_active``.
+* a write to ``BUDGET`` of 0 or more than ``max_active``;
+* a write to ``REPAIR0`` to ``REPAIR23`` while ``WAIT_RELEASE`` is clear,
+  while a software run is active or waiting, while a repair is being carried
+  out, or with an entry that the fuse load would drop.
 
 ABORT with no software run active and RELEASE while not waiting are ignored
 without error. A refused ``CTRL`` write acts on none of its bits.
@@ -418,7 +435,8 @@ Fails
 
 A read fails when a compared bit differs from its expected value. In logical
 space bit ``j`` of the compare mask covers logical bit ``j``. In physical
-space it covers physical bit ``j``. Automatic runs compare every bit.
+space it covers physical bit ``j``. Automatic runs compare every bit, except
+the spare-column test of the repair flow.
 
 A fail gives a record of the row, the lowest failing column and a multi-bit
 flag. The column is a physical column: in logical space, the lowest failing
@@ -462,36 +480,85 @@ is raised in the same cycle. The run is launched within three cycles of the
 accepted write, or later while the analyzer is busy with the previous run or
 the transparent tester has not yet left one of the run's history macros (it
 leaves at the next word boundary and tests none of them until the run ends).
-A run of ``n`` ops ends within ``n + 32`` cycles of its launch. Not yet built: after ``mem_ready_o`` the run will go
-through the quiesce handshake, and macros of live streams will be dropped from
-it and reported.
+A run of ``n`` ops ends within ``n + 32`` cycles of its launch.
+
+After ``mem_ready_o`` has risen, an accepted START first obtains a quiesce
+window (see below) for the streams of the history macros in ``MASK`` and, if
+``MASK`` holds a hash-head or Huffman macro, for the tables. Macros of a
+stream that is live at the grant are dropped from the run and shown in
+``DROPPED``, which every accepted START clears. The run is launched on the
+remaining macros with the rules above, counted from the grant instead of the
+write. Its row range is still checked against ``MASK`` at the START, and its
+rows are those of the remaining macros. An ABORT after the launch ends the
+run as usual, and the window goes on with its repairs. If no macro remains, or the request times out, nothing is launched and
+the run ends at once with ``RUN_DONE``. ``RUN_FAIL``, ``RUN_STOPPED`` and
+``RUN_FAILS`` then read zero, ``RUN_ABORTED`` is set only after a time-out
+or an ABORT, and the capture is unchanged. An ABORT before the grant ends
+the run in the same way, and the grant that follows is released unused (no
+request is raised when none was yet). An ABORT in the cycle the acknowledge
+is first seen is taken either way.
 
 Quiesce handshake
 -----------------
 
-Not yet built: ``qsc_req_o`` is held low in this release. The handshake is
-specified here because the rules below bind the later design.
+After ``mem_ready_o`` has risen, every March run, spare test and remap takes
+place inside a quiesce window that the job scheduler grants. Before it, no job
+runs and every macro is free for test.
 
 The handshake is four-phase. The block raises ``qsc_req_o`` with
 ``qsc_streams_o`` and ``qsc_tables_o`` stable. The job scheduler raises
 ``qsc_ack_i`` at a job boundary and from then on issues no access to the
 requested resources. ``stream_live_i`` is sampled in the cycle the
-acknowledge is first seen high. The block tests only granted resources whose
-stream is not live, then drops the request, and the job scheduler drops the
+acknowledge is first seen high. The window holds the history macros of the
+requested streams that are not live and, when ``qsc_tables_o`` is set, the
+eight hash-head and Huffman macros. The block tests only the macros of the
+window, then drops the request, and the job scheduler drops the
 acknowledge. A new request is raised only after the acknowledge has been
 seen low.
 
-A request is never withdrawn before its acknowledge. When the block's
-time-out expires, the request and its resource fields are held until the
-acknowledge rises, the grant is then released unused (the request falls
-without any test), and the block waits for the acknowledge to fall. An
+A request is never withdrawn before its acknowledge. When ``QSC_TIMEOUT``
+cycles have passed since the request rose without an acknowledge, the
+``QSC_TIMEOUT`` event is set, the request and its resource fields are held
+until the acknowledge rises, the grant is then released unused (the request
+falls without any test), and the block waits for the acknowledge to fall. An
 acknowledge seen high in the cycle the time-out expires is a grant. An
 acknowledge can therefore never be taken as the grant of a later request.
+``QSC_TIMEOUT`` of zero disables the time-out.
 
 An ``rst_ni`` reset can withdraw a request whose acknowledge is on its way.
 After reset the block therefore raises its first request only when the
-acknowledge has been low for ``QSC_TIMEOUT`` cycles in a row, and waits out
-an acknowledge that rises before any request of its own.
+acknowledge has been low for ``QSC_TIMEOUT`` cycles in a row (at least one),
+so an acknowledge that rises before any request of its own is waited out.
+
+One window is open at a time. When the handshake is free the next request is
+chosen in this order:
+
+#. a software run waiting for its window;
+#. a slice or an ECC-triggered table test that is due, while ``CTRL.LOCK`` is
+   clear;
+#. a pending repair, taking the groups in rotation from the one after the
+   last served.
+
+A group is either the tables or the two history macros of one stream. A
+software run requests all its groups together. Within a window the block
+first makes the run that the window was requested for, a software run, or
+March C- over the window's macros for a slice or table test. It then carries
+out every pending repair of a window macro, as the repair section
+describes, and drops the request. A macro of the window is held from the
+transparent tester from the grant to the drop, and the tester leaves it at
+its next word boundary before any run on it is launched.
+
+The sources are sampled in the cycle the handshake becomes free, so a START
+written in that cycle waits for the next window. A slice of the tables also
+serves the table triggers of the macros it tests. ``CTRL.LOCK`` defers only
+requests not yet raised. When ``QSC_TIMEOUT`` cycles pass while the block
+waits for the acknowledge to fall (counted from the fall of the request, or
+from reset), the ``QSC_TIMEOUT`` event is set once,
+a waiting software run ends as after a time-out, and the block goes on
+waiting. The contents of every window macro are unspecified after the
+window, so the job scheduler grants the tables only at a boundary where no
+continued job needs them. ``stream_live_i`` and ``qsc_ack_i`` may be in any
+state after reset, because the job scheduler need not share ``rst_ni``.
 
 Transparent testing
 -------------------
@@ -561,15 +628,15 @@ tester counts such cycles: an engine that keeps a port busy holds the word,
 and with it the stop, as long as it does so.
 
 An ``rst_ni`` reset returns the word engine to idle and clears the holding
-register. A word caught between W1 and W2 keeps ``~D`` in the macro, so the
-contents of the word under test are lost with an engine-domain reset, as is
-the engine's own state.
+register. A word caught between W1 and W2 keeps ``~D`` in the macro. This is
+allowed because the macro contents are scratch across that reset (see the
+reset section).
 
 Sweep
 ~~~~~
 
 With ``TT_CTRL.SWEEP`` set and ``mem_ready_o`` high, the tester sweeps the
-history macros in index order, each from ``TT_LO`` to ``TT_HI``, and wraps
+history macros in index order, from macro 0 after reset, each from ``TT_LO`` to ``TT_HI``, and wraps
 from the last to the first. A macro in a March run or fenced is passed over.
 A TARGET_GO write makes the tester move to ``TT_CTRL.TARGET`` at the next
 word boundary and run one pass over it, after which the sweep goes on with
@@ -653,7 +720,10 @@ does a new column entry.
 
 The allocator tries the existing column state first (a new column entry
 only when none is valid), then each column with a residual fail in
-ascending order as a new column entry. For each it covers what is left by
+ascending order as a new column entry, and then, also in ascending order,
+the bad column of each spare row that is bad in exactly one column (its
+recorded defects and the fails just seen in it), because that column as the
+column entry makes the spare row usable. For each it covers what is left by
 rows and keeps the solution with the fewest new spares, the earlier one on a
 tie. The verdict is clean (no fail), repairable (the proposed state covers
 every fail) or unrepairable (no state covers them, or the store overflowed).
@@ -675,8 +745,9 @@ a run waiting for its launch waits for both.
 
 Spare defects are recorded per macro: for each spare row the set of its bad
 columns (one column, or more than one), and for the spare column its bad
-rows (up to two, or more than two). They are empty after reset. In this
-release only the fails seen in spare rows by an analyzed run add to them.
+rows (up to two, or more than two). They are empty after reset. The fails
+seen in spare rows by an analyzed run and the bad cells found by spare tests
+add to them.
 
 .. table::
 
@@ -697,56 +768,141 @@ launched and is written when its allocation ends, at most 64 cycles after
 before the next run is launched. An ABORT that arrives before the launch
 takes effect just after it, so the run still clears the words of its
 macros. A new run (a POST wave included) starts only when the analyzer
-is idle, and a START accepted while it is busy waits for it. Not yet built: applying a proposal,
-spare tests and pending repairs. When they are built, the fail entries and
-must-repair lines of a failing macro are kept, tagged by macro, until its
-repair passes the retest, and spare-test results go to the defect records,
-so that the allocator can run again after a spare test even when the lane
-has been bound to other macros since.
+is idle, and a START accepted while it is busy waits for it.
+
+A lane bound to a macro that has a pending repair, other than the one being
+carried out, starts with the rows and the column of that repair that differ
+from the repair state loaded as must-repair lines. A fail on them is
+therefore absorbed, and the proposal keeps them. This applies to run lanes
+and to the transparent lane alike. A lane is seeded when at least one line
+was loaded. Such a seeded lane that sees no fail gives a clean verdict. A seeded lane that ends unrepairable writes its ``ANA`` word
+as usual, but it is no unrepairable result for the fault response, because
+the seeded lines may be what leaves no solution. The pending repair is kept,
+and its repair starts with a re-analysis.
+
+The allocator runs again after a spare test on a fail map rebuilt by an
+analyzed run in the same window (see the repair section), so no fail map is
+kept across runs, and a lane bound to other macros since cannot hide the
+fails of a macro under repair.
 
 Repair flow, slicing and fault response
 ---------------------------------------
 
-The repair flow, slicing and ECC-triggered tests are not yet built. This
-section fixes the rules that they follow, so that the tests can be written
-against them. The fault response is built. In this release its only source
-of an unrepairable macro is an unrepairable verdict of the analyzer, because
-a repairable verdict is not yet acted upon.
-
 Repair
 ~~~~~~
 
-A repairable verdict leaves a pending repair for its macro. The new entries
-merge into free entries of the repair state, and fuse entries move only when
-their spare turns out bad. Before a new spare is used it is tested in
-physical space: March C- over the two spare rows, or over every physical row
-with the compare mask set to all columns but the spare column. The bad cells
-found go to the macro's defect record, and the allocator runs again on the
-kept fail map, at most twice. The remap is applied only inside a quiesce
-window at a job boundary with the stream not live, and the macro is then
-retested with March C-. A retest fail starts at most one more repair round,
-after which the macro is unrepairable. A repair that arrives while its
-stream is live stays pending until the first job boundary at which the
-stream is not live. While it is pending its lines count as covering for new
-fails of that macro, and ECC-triggered tests of that macro are held.
+Each macro has a repair state (``REPAIR``), origin bits (``ORIGIN``), at most
+one pending repair and its spare defect record. An ``ANA`` word written with
+a repairable verdict makes its proposal the macro's pending repair, in place
+of any earlier one, and sets ``ORIGIN.PENDING``. A clean verdict leaves a
+pending repair in place, and an unrepairable verdict drops it.
 
-Slicing and ECC-triggered tests
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A pending repair is carried out inside a window that holds its macro, or,
+before ``mem_ready_o`` has risen, after the last POST wave or while no
+software run is active or waiting. Repairs are carried out one macro at a
+time, the lowest index first, in these steps. Each run of a step is an
+automatic run of March C- on the macro alone, launched within 8 cycles of
+the end of the previous run (the end of its analysis for an analyzed run).
+A repair therefore takes at most six runs: two spare tests, two
+re-analyses, and two retests when the second round needs no new spare test
+(each spare is tested once after reset).
 
-When ``SLICE_PERIOD`` is not zero, a timer requests a quiesce window every
-``SLICE_PERIOD`` cycles for the next group in rotation (the hash-head and
-Huffman tables, then the history macros of each stream in turn) and runs
-March C- on the granted resources that are not live. A counter per macro
-counts ``ecc_ce_i`` events (saturating at 255). When it reaches
-``ECC_THRESH`` the macro gets a targeted test, a transparent pass for a
-history macro and a March at the next window otherwise, and the counter
-clears. An ``ecc_ue_i`` event triggers the same test at once. While
-``CTRL.LOCK`` is set, slicing and ECC-triggered tests are deferred (their
-triggers are kept) and the capture is left alone.
+#. Spare test. A spare is used by the pending repair when its entry is valid
+   there and differs from the repair state. Every used spare that has not
+   been tested since reset is tested in physical space. The spare rows are
+   tested together by one run over rows ``depth`` and ``depth + 1`` with
+   every bit compared, which counts as the test of both. The spare column is tested by one run over rows 0 to
+   ``depth + 1`` that compares physical bit ``W`` alone. A fail at row
+   ``depth + k`` and column ``c`` adds ``c`` to the bad columns of spare row
+   ``k``, and a fail of the column run at row ``r`` below ``depth`` adds
+   ``r`` to the bad rows of the spare column. The runs are not analyzed.
+#. Re-analysis. When the spare test found a bad cell that the defect record
+   did not hold, the macro is rerun in logical space over its whole depth as
+   an analyzed run, with the repair state unchanged. A repairable verdict
+   gives a new pending repair and the steps start again at the spare test. A
+   clean verdict drops the pending repair and ends the repair. An
+   unrepairable verdict makes the macro unrepairable, and so does a new bad
+   cell found after two re-analyses of one repair (the re-analysis that a
+   repair from a seeded lane starts with counts as one).
+#. Apply. The pending repair becomes the repair state in one cycle and the
+   ``REPAIR`` event is raised. An entry that changed takes the field origin,
+   and an unchanged one keeps its origin.
+#. Retest. The macro is rerun in logical space over its whole depth as an
+   analyzed run. A clean verdict ends the repair and clears
+   ``ORIGIN.UNREPAIRABLE``. After the first apply, a repairable verdict
+   starts one more round from the spare test with its proposal. Any other
+   verdict makes the macro unrepairable.
+
+A macro made unrepairable keeps the repair state as it stands, loses its
+pending repair and is fenced as the fault response describes.
+``ORIGIN.UNREPAIRABLE`` is set by every unrepairable result of the macro,
+from the analyzer or from the repair flow (the verdict of a seeded lane is
+none), and is cleared when a repair of the macro passes its retest. While a macro's repair is being carried out,
+only the verdicts of its own runs count for it. The runs of a repair are automatic runs. They update
+``MACRO_FAIL``, ``FAIL_CNT``, ``ANA`` and ``PROPOSAL`` like any run, and never
+touch the capture or the software run status.
+
+A pending repair whose stream is live at the grant stays pending, and its
+group is requested again when the handshake is next free and nothing of
+higher priority is due. While a repair is pending, ECC-triggered tests of its
+macro are held.
+
+With ``post_en_i`` low, software can restore saved repairs by writing
+``REPAIR0`` to ``REPAIR23`` while ``WAIT_RELEASE`` is set, no software run is
+active or waiting and no repair is being carried out. The written entries
+become the repair state at once, an entry that differs from the current one
+taking the field origin, and the macro's pending repair is dropped. Pending
+repairs found by software runs in that state are carried out before the
+release takes effect. A RELEASE written while a software run is active or
+waiting, while the analyzer is busy or while a repair is pending or being
+carried out is taken when all of them have ended. A START accepted while a
+repair is being carried out is launched after it ends, within the bound
+counted from that end.
+
+Slicing
+~~~~~~~
+
+When ``SLICE_PERIOD`` is not zero, a timer that runs while ``mem_ready_o``
+is high makes a slice due every ``SLICE_PERIOD`` cycles, counted from the
+rise of ``mem_ready_o`` or from the last write of ``SLICE_PERIOD``. A due
+slice is kept until its window is requested, and an expiry while one is due
+is not counted again. A write of ``SLICE_PERIOD``, zero included, restarts
+the timer and leaves a due slice due. A due test of the tables goes before a
+due slice of a stream, and when the due slice is the tables' one window
+serves both. Slices take the groups in rotation: the tables, then
+streams 0 to 7, then the tables again. The rotation moves on when the
+slice's request is granted or times out, whether or not the stream was
+live. A slice runs March C- on the window's macros as one analyzed run.
+
+ECC-triggered tests
+~~~~~~~~~~~~~~~~~~~
+
+``ECC_CNT`` counts the ``ecc_ce_i`` events of each macro, saturating at 255.
+When ``ECC_THRESH`` is not zero and an event leaves the count at or above
+``ECC_THRESH``, the count clears, the macro's trigger is set and the ``ECC``
+event is raised. An ``ecc_ue_i`` event sets the trigger at once and raises
+the event, with the count unchanged. Events are counted in every state,
+before ``mem_ready_o`` included.
+
+The trigger of a history macro is served by a transparent pass. While
+``TT_CTRL.SWEEP`` is set, ``mem_ready_o`` is high, no TARGET_GO is waiting
+and the tester is not on a triggered macro, the block makes a TARGET_GO of
+its own for the next triggered history macro, in rotation from the one
+after the last served. A TARGET_GO written by software in the same cycle
+goes first. A trigger clears when a pass over its macro ends, so a target
+replaced by software, passed over or cut short is asked for again. The trigger of a hash-head or Huffman macro makes a
+test of the tables due, carried out as a slice of the tables without moving
+the rotation, and the triggers of the macros it tested clear when its run
+ends (a trigger set after the launch of that run stays). A trigger is held
+while ``CTRL.LOCK`` is set and while its macro has a pending repair. Slices are likewise deferred while ``CTRL.LOCK`` is set.
 
 Fault response
 ~~~~~~~~~~~~~~
 
+An unrepairable result is an ``ANA`` word written with the unrepairable
+verdict, or a macro made unrepairable by the repair flow. Every such result
+counts, whatever the macro's verdict was before, so a fence cleared by
+software comes back with the next unrepairable result of a run or a pass.
 An unrepairable history macro fences its stream. An unrepairable hash-head
 or Huffman macro fences all eight streams. A fenced collar drops engine
 accesses, reads zero and flags them. March runs still test it, and the
@@ -755,12 +911,14 @@ high until software clears it, sets ``EVENT.FENCE`` and pulses
 ``job_retry_o`` for each newly fenced stream, so that the job scheduler
 retries the in-flight job. A new unrepairable verdict on a stream that is
 already fenced raises ``mce_o`` and the event again without a pulse. The
-fence and ``mce_o`` follow the write of the ``ANA`` word by two cycles, and
+fence and ``mce_o`` follow the unrepairable result by two cycles, and
 the block sets them at that point whatever software cleared in between. When
 a fence or ``mce_o`` set by the block meets a ``FENCE_CLR`` or ``MCE`` clear
 in the same cycle, the set wins. A stream cleared by software and fenced again
 by the block counts as newly fenced. ``job_retry_o`` pulses only after
-``mem_ready_o`` has risen, because no job runs before it. A history macro
+``mem_ready_o`` has risen, because no job runs before it, and it pulses also
+for a stream fenced inside a window, where the job scheduler has no job in
+flight to retry. A history macro
 under transparent test is fenced only when the tester has left it at the end
 of its word, which the fence makes the tester reach. ``FENCE``, ``mce_o`` and
 the pulse do not wait for it. An unrepairable table macro also fences every hash-head and
@@ -789,16 +947,14 @@ before it writes RELEASE.
    0x400    ``ECC_CNT0``      RO     [7:0] correctable events of macro 0
    ...      ...               ...    one word per macro, to 0x45C
    0x480    ``ORIGIN0``       RO     macro 0: [0] ROW0, [1] ROW1, [2] COL from a field
-                                     repair (0: fuse), [4] repair pending, [5]
-                                     unrepairable
+                                     repair (0: fuse), [4] PENDING, [5]
+                                     UNREPAIRABLE
    ...      ...               ...    one word per macro, to 0x4DC
    ======== ================= ====== =================================================
 
-``EVENT`` bits 9 (REPAIR, a remap applied), 10 (ECC, a threshold reached) and
-12 (QSC_TIMEOUT) are reserved for the units not yet built and read zero.
-``IRQ_EN`` has a read/write enable for every implemented ``EVENT`` bit.
-``FENCE``, ``FENCE_SET``, ``FENCE_CLR`` and ``MCE`` are built. The other
-registers of the table are not yet mapped.
+``IRQ_EN`` has a read/write enable for every ``EVENT`` bit. A write of
+``QSC_TIMEOUT``, ``SLICE_PERIOD`` or ``ECC_THRESH`` takes effect from the
+next cycle. ``DROPPED`` is cleared by every accepted START.
 
 Fuse load
 ---------
@@ -844,15 +1000,16 @@ release, before the first wave, so that the chip can set the POST budget
 without software. It can be changed afterwards.
 
 A fault-free POST at a budget of 8 ends within 56,000 cycles of reset
-release.
+release. A repair adds its runs to that time.
+
+When the last wave's analysis is done, POST carries out the pending repairs
+of every macro, as the repair section describes, before ``POST_DONE`` and
+``mem_ready_o``. ``POST_FAIL`` reports a failing wave even when the macro was
+repaired. A macro made unrepairable is fenced before ``mem_ready_o`` rises.
 
 With ``post_en_i`` low, the block loads the fuses, sets ``WAIT_RELEASE`` and
-waits. Software can run tests in that state. Writing RELEASE raises
-``mem_ready_o`` and ``POST_DONE``. Not yet built: analysis, spare tests and
-repair of failing macros before ``mem_ready_o``. In this release a repairable
-macro that fails POST stays in service and is shown in ``MACRO_FAIL``,
-``POST_FAIL`` and its ``ANA`` word, and an unrepairable one is fenced before
-``mem_ready_o`` rises.
+waits. Software can run tests and restore repairs and fences in that state.
+Writing RELEASE raises ``mem_ready_o`` and ``POST_DONE``.
 
 TAP
 ---

@@ -24,7 +24,8 @@ POST of all 24 macros takes about 0.3 s.
    part                   what the model does
    ====================== =====================================================
    macros                 ``depth`` rows of ``W + 1`` bits per macro, initial
-                          contents zero, faults on physical cells
+                          contents zero and unknown after every later
+                          ``rst_ni``, faults on physical cells
    spare rows             two per collar, kept across ``rst_ni``, stuck bits
                           as injected by force in the testbench
    collar path            remap of up to two rows, column shift, copy of bit
@@ -60,7 +61,27 @@ POST of all 24 macros takes about 0.3 s.
                           the ``FENCE`` event, the ``job_retry_o`` pulses of
                           each stream, dropped engine accesses on fenced
                           collars and fenced macros passed over by the sweep
+   repair flow            pending repairs from repairable verdicts, lanes
+                          seeded with pending lines, spare tests in physical
+                          space adding to the defect record, re-analysis,
+                          apply with ``ORIGIN``, retest and a second round,
+                          unrepairable macros fenced, the repairs of POST, of
+                          a window and of software runs before RELEASE
+   quiesce handshake      windows of software runs, live streams dropped into
+                          ``DROPPED``, a withheld acknowledge ending the run
+                          with ``RUN_ABORTED`` and ``QSC_TIMEOUT``, ABORT
+                          before the grant
+   slices and ECC         ``ECC_CNT``, ``ECC_THRESH`` and the trigger, a
+                          slice or table test as one analyzed March C- over
+                          the window's macros followed by its repairs
    ====================== =====================================================
+
+The repair flow, the slices and the handshake are modelled per transaction.
+A test waits out a repair, a slice or a grant for the bound the
+specification gives (8 cycles to launch each step, ``n + 32`` cycles a run
+and 64 cycles of analysis), and a slice or table test is entered by the test
+when it expects the block to make it. The steps of each repair are printed as
+a note.
 
 The model cannot tell how far a sweep gets in a given time. The pass and
 skip counts of a swept macro, and the ``TT_PASS`` and ``TT_FAIL`` events, are
@@ -156,8 +177,25 @@ its own cycle with the same row and data. Around a March start it can watch
 one macro and fail on any write of a word other than all zeros or all ones
 after the first such write, which is a tester write after the March began.
 The traffic generators are stopped at every ``rst_ni`` assertion and may be
-restarted afterwards against the same shadow, which checks that the data
-survives the reset.
+restarted afterwards. Their shadows are cleared at the assertion, because the
+macro contents are scratch across the reset, so only words written since are
+checked.
+
+A job scheduler model answers the quiesce handshake. By default it raises
+the acknowledge four cycles after a request, holds the engine traffic of the
+window's macros from two cycles before the acknowledge until it falls, and
+then clears their shadows, because a stream that is not live holds no data
+across a window. A test can delay or withhold the acknowledge, raise one
+before any request and mark streams live, which the model takes at its next
+job boundary and whose traffic it never holds. It fails on a request raised
+while the acknowledge is high, a request withdrawn before its acknowledge,
+fields that change while requested and a first request after ``rst_ni``
+before the acknowledge has been low for ``QSC_TIMEOUT`` cycles. On the
+streams a test names, and on the tables, it fails on a macro access without
+an engine access outside a window that holds the macro, and it checks that a
+grant expected to be released unused sees no test. It logs the requests for
+the tests to compare. An ECC generator gives ``ecc_ce_i`` bursts and
+``ecc_ue_i`` events per macro.
 
 The testbench counts the ``job_retry_o`` pulses of each stream and fails on a
 pulse longer than one cycle, on an unknown value of ``mce_o``,
@@ -193,16 +231,18 @@ Tests
    ``post_disabled``         ``post_en_i`` low, dropped engine accesses and
                              ``PROTO_ERR``, a run while waiting, RELEASE
    ``fault_stuck``           stuck-at faults on each macro kind, logical and
-                             physical space
+                             physical space, the reruns ahead of the analyzed
+                             run whose repair would hide them
    ``fault_transition``      rising and falling transition faults on each kind
    ``fault_coupling``        coupling within and across words on each kind, all
                              triggers and effects
    ``fault_addr``            address decoder faults on each kind
-   ``diag_skip``             run-to-completion, then stop-on-fail with every
-                             skip count up to the total, custom program and
-                             physical space
+   ``diag_skip``             stop-on-fail with every skip count up to the
+                             total, custom program and physical space, then
+                             run-to-completion, whose repair comes last
    ``backgrounds``           the four backgrounds, both orders, ranges, compare
-                             mask in both spaces, 16 elements, four-op elements
+                             mask in both spaces, 16 elements, four-op elements,
+                             one analyzed run after the others
    ``mixed_depth``           one macro of each kind over the full span, logical
                              and physical
    ``repair_fuse``           accepted and dropped fuse entries, ``REPAIR`` and
@@ -213,15 +253,17 @@ Tests
    ``tap_run``               IDCODE and BYPASS, register access through the
                              bridge, a run configured, started, polled and read
                              over the TAP, diagnostic segment, refused starts
-   ``dr06_status_phase``     20 runs ending with a fail, status polled at varied
-                             TCK periods until RUN_DONE, never without RUN_FAIL
+   ``dr06_status_phase``     20 physical-space runs ending with a fail, which
+                             no repair hides, status polled at varied TCK
+                             periods until RUN_DONE, never without RUN_FAIL
    ``dr07_start_at_release`` APB START and a TAP launch in the first cycles after
                              ``rst_ni`` release are refused, POST completes
    ``dr08_trst_update``      TRST at 21 delays after Update-DR of a TAP write,
                              the register holds the old or the new value and the
                              bridge works afterwards
    ``reset_midrun``          ``rst_ni`` during a run and engine traffic, a read
-                             in the first cycle after it, traffic resumed
+                             in the first cycle after it, words written after
+                             the reset read back, traffic resumed
    ``trst_midrun``           ``trst_ni`` during a run, a TAP access straight
                              after, the run completes unchanged
    ``traffic_run``           runs beside engine traffic on twelve macros, engine
@@ -247,12 +289,13 @@ Tests
                              random and alternating idle slots, cycles printed
                              against 32,768
    ``tt_defects``            stuck-at, transition, coupling and address decoder
-                             faults and a spare row defect behind a remap, exact
+                             faults and a spare row defect behind a remap on
+                             live streams, so that repairs stay pending, exact
                              passes with fail counts, a repairable first pass
-                             and an unrepairable second pass that fences
-                             stream 2, three repairable passes over the remap,
-                             engine reads of the contents the faults left once
-                             the fence is lifted
+                             and an unrepairable second pass seeded by the
+                             pending repair, which neither fences nor drops
+                             it, three repairable passes over the remap,
+                             engine reads of the contents the faults left
    ``tt_analysis``           a stuck cell found by a pass gives a repairable
                              verdict and its proposal, multi-bit fails in three
                              rows of macro 11 give an unrepairable verdict with
@@ -293,6 +336,79 @@ Tests
    ``fence_reset``           fences and ``mce_o`` cleared by ``rst_ni``, a
                              fence restored by ``FENCE_SET`` before RELEASE
                              with POST disabled, found again by the next POST
+   ``fwd_hist``              remapped rows of a history macro written and read
+                             in the next cycle, back to back and in one cycle,
+                             (w, r) elements in logical and physical space,
+                             stuck spare row cells read right after a write
+   ``fwd_table``             the same on a hash-head and a Huffman macro
+   ``fence_again_tt``        a fence cleared by software comes back with the
+                             next unrepairable transparent pass, twice
+   ``fence_again_run``       the same with software runs, and a verdict on the
+                             fenced stream without a retry
+   ``fence_again_table``     every stream fenced again by a hash verdict, and
+                             the Huffman verdict after one stream is cleared
+   ``reset_tt_window``       ``rst_ni`` at every cycle offset from R1 to past W2
+                             of a transparent word under traffic, then words
+                             written after the reset read back
+   ``reset_engine_traffic``  ``rst_ni`` with APB, TAP and engine traffic, an
+                             APB and a TAP access in the first cycle after it
+   ``reset_tap_traffic``     ``trst_ni`` with a run, APB reads and engine
+                             traffic going on, a TAP access right after it
+   ``repair_post``           stuck rows on a history and a Huffman macro
+                             repaired by POST before ``mem_ready_o``,
+                             ``REPAIR``, ``ORIGIN`` and ``ANA``, engine
+                             accesses and traffic over the repaired rows
+   ``repair_spare_bad``      a multi-bit row and a bad cell in spare row 0 at
+                             budget 2, the spare test, a re-analysis after
+                             later waves rebound the lanes, the entry on spare
+                             row 1
+   ``repair_retest``         a retest fail outside a short run's range starts
+                             a second round, and a macro still failing after
+                             the first apply is made unrepairable and fenced
+   ``repair_live``           a stuck bit on a live stream found by the tester,
+                             ECC triggers held, the row found again by later
+                             passes, exactly one repair once the stream is
+                             released, no fence and no ``mce_o``
+   ``unrep_classes``         a history, a hash-head and a Huffman macro made
+                             unrepairable by bad spare rows, with the fences,
+                             ``mce_o`` and ``job_retry_o`` of each
+   ``sw_live_drop``          a software run whose mask covers a live stream
+                             under traffic, ``DROPPED``, a mask entirely live
+                             ending without a launch
+   ``lock_slice``            skip-count reruns started with START and ``LOCK``
+                             together, slices and an ECC trigger deferred, a
+                             partial program in the store, a due slice kept
+                             over a write of ``SLICE_PERIOD`` 0, the slice of
+                             the tables running March C- and repairing a
+                             fault, the capture untouched, a table test
+                             already requested when ``LOCK`` is set
+   ``restore_release``       ``REPAIR`` and ``FENCE_SET`` restored while
+                             waiting for RELEASE, refused ``REPAIR`` writes,
+                             the restored remap and column serving the engine
+   ``release_wait``          with POST disabled, a ``REPAIR`` write refused
+                             during a software run and during the repair it
+                             found, RELEASE written during the run and taken
+                             once the repair has ended
+   ``start_after_repair``    with POST disabled, a START accepted while a repair
+                             is carried out, launched only after it
+   ``qsc_late_ack``          an acknowledge before any request after reset, a
+                             late acknowledge released unused, ``rst_ni`` with
+                             a request up
+   ``qsc_timeout``           a software request timed out (``RUN_ABORTED``,
+                             capture kept), an ABORT before the grant, the
+                             grants released unused
+   ``qsc_ack_fall``          an acknowledge held high after the request falls,
+                             a software run waiting for it ended by the
+                             time-out, the event set once, the next window
+                             once the acknowledge has fallen
+   ``ecc_thresh``            ``ECC_CNT`` before ``mem_ready_o``, threshold 0
+                             and saturation, a table test by a count above a
+                             lowered threshold, a
+                             transparent pass by ``ecc_ue_i``, a table test
+                             by ``ecc_ue_i`` with the count kept
+   ``slice_rotation``        the order of slice requests over the tables and
+                             the streams with two streams live, a rewrite of
+                             ``SLICE_PERIOD`` restarting the timer, period 0
    ========================= ===================================================
 
 The fault maps of ``bira_post`` are:
@@ -400,9 +516,11 @@ Known failures
 No test is known to fail. The README's known-issues list is the one place
 where a failing test would be listed with its reason.
 
-A remap is applied only after the collar has left transparent mode. No test
-covers this yet, because a remap cannot change while the block runs in this
-release.
+A remap is applied only after the collar has left transparent mode. The
+window holds its macros from the tester before any run or remap, which
+``tb_sched`` checks. ``repair_live`` applies a remap to a swept stream, but no
+test catches a word of the tester between W1 and W2 at the moment of a
+remap, because the hold makes that state unreachable at the top level.
 
 Protocol models
 ---------------
@@ -517,7 +635,9 @@ runs it. A run takes about 25 s with a clean build.
 Proofs
 ------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal``, outside CI.
+``make formal`` runs every SymbiYosys proof in ``dv/formal``. CI runs all of
+them except ``bridge:live``, which is left to ``make formal`` because of its
+run time.
 Each property is written once as an immediate assertion or a one-expression
 clocked assertion for the proof, and again as concurrent SVA that the
 simulators run. An undecided or timed-out proof counts as a failure.
@@ -558,7 +678,7 @@ The bridge proofs assume that each reset lasts at least three edges of both
 clocks with eight quiet edges of both clocks before the next reset, that
 neither clock runs more than two edges while the other stands, and no
 metastability. ``bridge:live`` takes 14 minutes, over the five minutes aimed
-at for a proof.
+at for a proof, and is therefore not run in CI.
 
 Mutants
 -------
@@ -567,7 +687,9 @@ Mutants
 drew the first 30 rows with ``shuf`` from a seeded random source across the
 units in proportion to their lines of logic, 15 in control logic and 15 in
 data logic, and picked each row's operator from a fixed list. Later draws
-only add rows (two for the fault response). ``run.py`` applies each row to a
+only add rows (two for the fault response, three each for the repair manager
+and the scheduler after they were rewritten). Rows m21, m28 and m32 left the
+table because their lines are gone. ``run.py`` applies each row to a
 copy of the sources and runs the row's unit testbench. A failing test or the
 testbench's cycle watchdog kills a row. A build error or a wall-clock
 time-out is no kill and fails the run. A row whose line moved is followed to
@@ -581,13 +703,13 @@ checker or waived with a reason in ``waivers.tsv`` (at most two).
    unit        rows killed equivalent  waived
    =========== ==== ====== =========== ======
    collar      4    4      0           0
-   March       4    4      0           0
-   access      9    8      0           1
-   repair      1    1      0           0
-   scheduler   2    1      1           0
+   March       3    3      0           0
+   access      8    7      0           1
+   repair      4    4      0           0
+   scheduler   5    4      1           0
    transparent 4    4      0           0
    analyzer    6    6      0           0
-   fault       2    2      0           0
+   fault       1    1      0           0
    =========== ==== ====== =========== ======
 
 Row m19 (the bridge's response register loaded on ``||`` instead of ``&&``)
@@ -598,42 +720,49 @@ shadow register in the bridge harness was run once and is not part of
 ``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
 the pointer can reach the macro count).
 
-Planned tests
--------------
+Review cases
+------------
 
-These cases cover units that are not yet built. Their rules are in the
-interface specification, and the tests are written when the units are.
+The cases below were planned with the specification of the repair flow, the
+quiesce handshake, slicing and the ECC-triggered tests. Each is built as the
+top-level test named in the last column.
 
 .. table::
 
-   ============================================= ==============================================
-   case                                          expected
-   ============================================= ==============================================
-   quiesce request timed out while the job       the request and its fields stay up until the
-   scheduler's acknowledge is three cycles on    acknowledge, the grant is released unused, the
-   its way, then a request for another stream    next request waits for the acknowledge to fall,
-                                                 and no stream is tested without its own grant
-   quiesce acknowledge against a withdrawn       never taken as a grant
+   ============================================= ========================================= ====================
+   case                                          expected                                  test
+   ============================================= ========================================= ====================
+   quiesce request timed out while the job       the request and its fields stay up until  ``qsc_timeout``,
+   scheduler's acknowledge is on its way, then   the acknowledge, the grant is released    ``qsc_late_ack``
+   a request for another group                   unused, the next request waits for the
+                                                 acknowledge to fall
+   quiesce acknowledge against a withdrawn       never taken as a grant                    ``qsc_late_ack``
    request, a late acknowledge, a time-out
-   POST wave 1 finds a multi-bit fail in macro   the spare test finds spare row 0 bad in two
-   0, waves 2 and 3 rebind its lane              columns, the allocator runs again on macro 0's
-                                                 kept fail map and moves the row to spare row 1
-   transparent fail on a live stream, ECC        exactly one repair applied when the stream is
-   events and several sweeps before release      released, no fence, no machine-check error
-   partial program in the store while a slice    the slice runs March C- and finds the fault,
-   runs on a faulty table macro, software lock   software's capture is untouched
-   software start with a mask covering a live    that macro is not touched and is reported in
-   stream                                        ``DROPPED``, engine traffic checks clean
-   engine reset with ``post_en_i`` low, repairs  the restored repair and fence hold after
+   acknowledge that stays high after the         ``QSC_TIMEOUT`` set once, a waiting       ``qsc_ack_fall``
+   request falls                                 software run ends as after a time-out,
+                                                 no request until the acknowledge falls
+   POST wave 1 finds a multi-bit fail in macro   the spare test finds spare row 0 bad,     ``repair_spare_bad``
+   0, later waves rebind its lane                the re-analysis moves the row to spare
+                                                 row 1
+   transparent fail on a live stream, ECC        exactly one repair applied when the       ``repair_live``
+   events and several sweeps before release      stream is released, no fence, no
+                                                 machine-check error
+   partial program in the store while a slice    the slice runs March C- and finds the     ``lock_slice``
+   runs on a faulty table macro, software lock   fault, software's capture is untouched
+   software start with a mask covering a live    that macro is not touched and is          ``sw_live_drop``
+   stream                                        reported in ``DROPPED``, engine traffic
+                                                 checks clean
+   engine reset with ``post_en_i`` low, repairs  the restored repair and fence hold after  ``restore_release``
    and fences restored before RELEASE            RELEASE
-   a fault in a spare row found by the spare     the spare's defect is recorded and the other
-   test                                          spare or the column is used
-   repair requested while a continued job holds  the repair stays pending, its lines cover new
-   live history                                  fails, ECC tests of the macro are held, it is
-                                                 applied at the first boundary with the stream
-                                                 not live
-   ECC thresholds and uncorrectable events       targeted transparent pass or March as
+   a fault in a spare row found by the spare     the spare's defect is recorded and the    ``repair_spare_bad``,
+   test                                          other spare is used, or the macro is      ``unrep_classes``
+                                                 unrepairable
+   repair requested while a continued job holds  the repair stays pending, its lines       ``repair_live``
+   live history                                  cover new fails, ECC tests of the macro
+                                                 are held, it is applied at the first
+                                                 boundary with the stream not live
+   ECC thresholds and uncorrectable events       targeted transparent pass or March as     ``ecc_thresh``
                                                  specified, counters cleared
-   slicing rotation                              tables, then each stream's history macros in
-                                                 turn, live streams passed over
-   ============================================= ==============================================
+   slicing rotation                              tables, then each stream's history        ``slice_rotation``
+                                                 macros in turn, live streams passed over
+   ============================================= ========================================= ====================
