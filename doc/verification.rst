@@ -598,7 +598,9 @@ JTAG test
 
 The JTAG test drives the TAP from OpenOCD over its remote_bitbang adapter.
 Two ``cmb_top_small`` controllers are chained TDI to TDO, each with SRAM
-models on its four macros and a fuse box model that answers zero words.
+models on its four macros and a fuse box model that answers zero words. The
+job scheduler of each controller grants a quiesce request a cycle after it
+rises, with no stream live.
 Controller 0 is next to the adapter's TDI and runs POST on its own.
 Controller 1 is next to TDO, waits for RELEASE and has one cell of macro 0
 stuck at 1 (row 5, physical bit 9). A C++ harness around the Verilated design

@@ -6,6 +6,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
@@ -86,6 +87,30 @@ def judge(code, text, pattern):
     return None
 
 
+# one Verilator build serves every seed of a unit and define set
+BUILDS = {}
+BUILDS_LOCK = threading.Lock()
+
+
+def verilator_build(args, key, flat, top, defs):
+    with BUILDS_LOCK:
+        entry = BUILDS.setdefault(key, {"lock": threading.Lock(), "result": None})
+    with entry["lock"]:
+        if entry["result"] is None:
+            obj = os.path.join(args.build, args.sim, key, "obj")
+            os.makedirs(obj, exist_ok=True)
+            build = [*shlex.split(args.verilator), "--binary", "--timing", "--assert",
+                     "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
+                     "--x-assign", "unique", "-Mdir", obj, "-o", "vtb", "-f", flat,
+                     "--top-module", top, *defs]
+            if args.coverage:
+                build += ["--coverage-line", "--coverage-user"]
+            log = os.path.join(args.build, args.sim, key, "build.log")
+            code, _ = run(build, log, ROOT, args.build_timeout)
+            entry["result"] = (code, os.path.join(obj, "vtb"), log)
+        return entry["result"]
+
+
 def one_job(args, unit, defines, seed):
     name, flist, top, pattern, _, _ = unit
     tag = "_".join([name] + [d.lower() for d in defines] + [f"s{seed}"])
@@ -96,16 +121,11 @@ def one_job(args, unit, defines, seed):
     defs = [f"+define+{d}" for d in defines]
     log = os.path.join(work, "run.log")
     if args.sim == "verilator":
-        build = [*shlex.split(args.verilator), "--binary", "--timing", "--assert", "-Wno-fatal",
-                 "-Wno-lint", "-Wno-style", "--x-initial", "unique", "--x-assign", "unique",
-                 "-Mdir", os.path.join(work, "obj"), "-o", "vtb", "-f", flat, "--top-module",
-                 top, *defs]
-        if args.coverage:
-            build += ["--coverage-line", "--coverage-user"]
-        code, text = run(build, os.path.join(work, "build.log"), ROOT, args.timeout)
+        key = "_".join([name] + [d.lower() for d in defines] + ["build"])
+        code, binary, build_log = verilator_build(args, key, flat, top, defs)
         if code != 0:
-            return tag, f"Verilator build failed, see {os.path.join(work, 'build.log')}"
-        cmd = [os.path.join(work, "obj", "vtb"), f"+verilator+seed+{seed}",
+            return tag, f"Verilator build failed, see {build_log}"
+        cmd = [binary, f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", f"+seed={seed}"]
         if args.coverage:
             cmd.append(f"+verilator+coverage+file+{os.path.join(work, 'coverage.dat')}")
@@ -125,7 +145,9 @@ def main():
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "units"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds a run")
+    parser.add_argument("--build-timeout", type=int, default=2400,
+                        help="wall-clock seconds a Verilator build")
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator only: line, branch and cover-point data in each work folder")
     args = parser.parse_args()

@@ -66,11 +66,22 @@ module tb_jtag (
     logic qsc_req;
     logic [NSTREAM-1:0] qsc_streams;
     logic qsc_tables;
+    logic qsc_ack;
     logic mem_ready;
     logic mce;
     logic [NSTREAM-1:0] stream_fence;
     logic [NSTREAM-1:0] job_retry;
     logic irq;
+
+    // the job scheduler grants every quiesce request a cycle later, with no
+    // stream live, and drops the grant with the request
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        qsc_ack <= 1'b0;
+      end else begin
+        qsc_ack <= qsc_req;
+      end
+    end
 
     logic [NH-1:0][HW-1:0] eng_hist_rdata;
     logic [NS-1:0][SW-1:0] eng_hash_rdata;
@@ -123,7 +134,7 @@ module tb_jtag (
         .qsc_req_o       (qsc_req),
         .qsc_streams_o   (qsc_streams),
         .qsc_tables_o    (qsc_tables),
-        .qsc_ack_i       (1'b0),
+        .qsc_ack_i       (qsc_ack),
         .stream_live_i   ('0),
         .ecc_ce_i        ('0),
         .ecc_ue_i        ('0),
