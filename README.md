@@ -9,21 +9,22 @@ analyzes the fails for repair, and is reached from the service processor over
 APB and from the chip's test-access network over an IEEE 1149.1 TAP.
 
 ```
-   APB4           TAP (TCK)          fuse box
-    |                 |                  |
-+---v------+   +------v--------+   +-----v------+
-| cmb_regs |<->| cmb_access    |   | cmb_repair |
-+---+------+   | TAP, SIBs,    |   +-----+------+
-    |          | bridge (CDC)  |         | remap
-+---v------+   +---------------+         |
-|cmb_sched |--> cmb_march ---ops---+     |        cmb_transparent
-+----------+        ^ records      |     |        (sweep control)
-                    |  cmb_bira    |     |              |
-           +--------+--------------v-----v--------------v---+
- engine ==>| 16 x cmb_collar_2p (with cmb_tt_word),         |==> macros
-       <== | 8 x cmb_collar_1p: spare rows, column shift,   |<==
-           | compare, records                               |
-           +------------------------------------------------+
+   APB4           TAP (TCK)          fuse box       quiesce, live, ECC
+    |                 |                  |                  |
++---v------+   +------v--------+   +-----v------+   +-------v---------+
+| cmb_regs |<->| cmb_access    |   | cmb_repair |<->| cmb_sched       |--> fences, mce,
++---+------+   | TAP, SIBs,    |   | spare test,|   | windows, slices,|    job retry, irq
+    |          | bridge (CDC)  |   | apply,     |   | ECC triggers    |    (cmb_fault)
+    |          +---------------+   | retest     |   +--------+--------+
+    +------------------------------+-----+------+            | runs
+                                         | remap     cmb_march <------+
+        cmb_transparent (sweep)          |           | ops  ^ records
+                |                        |           |      |  cmb_bira
+           +----v------------------------v-----------v------+--------+
+ engine ==>| 16 x cmb_collar_2p (with cmb_tt_word),                   |==> macros
+       <== | 8 x cmb_collar_1p: spare rows, column shift, compare,    |<==
+           | records                                                 |
+           +---------------------------------------------------------+
 ```
 
 ## Features
@@ -44,15 +45,26 @@ APB and from the chip's test-access network over an IEEE 1149.1 TAP.
 - Redundancy analyzer: one lane per concurrently active macro with online
   must-repair and an eight-entry fail store, then allocation of the two spare
   rows and the spare column with per-cell spare defects, for every March run
-  and every transparent pass that finds a fail. Verdicts and proposed repairs
-  are readable per macro.
+  and every transparent pass that finds a fail. Pending repairs count as
+  covering lines, so a fault seen again before its repair is applied is not
+  booked twice.
+- Repair manager: fuse load at reset with checks of every entry, pending
+  repairs from the analyzer's proposals, spare tests in physical space,
+  re-analysis when a spare is bad, apply and retest with March C-, at most
+  one more round, entry origins, and restore of saved repairs by software
+  before the release.
+- Scheduler: POST in waves under a budget of concurrently active macros
+  (taken from a strap at reset release) with the repairs carried out before
+  `mem_ready_o`; after it, every destructive run inside a window of the
+  four-phase quiesce handshake with time-out and late-acknowledge rules,
+  software runs that drop the macros of live streams, a slicing timer over the
+  tables and the streams, and per-macro ECC counters that trigger a
+  transparent pass or a March at the next window. A software lock defers
+  slices and ECC tests.
 - Fault response: an unrepairable macro fences its stream (a table macro
   fences all streams), raises the sticky machine-check error and pulses the
   job retry of each newly fenced stream. Software can read, set and clear the
-  fences.
-- Fuse load at reset into the repair registers, with checks of every entry.
-- POST in waves under a budget of concurrently active macros, with the
-  budget taken from a strap at reset release and every wave analyzed.
+  fences, and every new unrepairable result fences again.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG-style SIB network (status,
   register access and diagnostic segments) behind a four-phase clock-crossing
   bridge, and an APB4 register file. The register header for software is
@@ -66,67 +78,70 @@ of the plan in `doc/design_review.rst`.
 ## Running
 
 ```
-make ci        # lint, test, elab and mutants, as the CI runs them
+make ci        # lint, elab, test, coverage, formal and mutants, as the CI runs them
 make lint      # Verilator -Wall and slang on cmb_top and cmb_top_small
-make test      # unit, top-level and analyzer tests in both simulators
+make test      # unit, top-level, JTAG and analyzer tests in both simulators
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
-make mutants   # the mutation table's rows of the enabled units
+make coverage  # top-level tests in Verilator with line, branch and cover-point coverage
+make formal    # SymbiYosys proofs
+make mutants   # the mutation table
 make synth     # full design at 480 MHz, ASAP7 slow corner (outside CI)
-make formal    # proofs (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
-The CI entry point is `.ci/run`, which calls `make ci`. The tools behind each
-step are bound in `tools/` (see `tools/README.rst`). `make test` runs every
-testbench in the simulator of record and in Verilator.
+The CI entry point is `.ci/run`, which calls `make ci`. In CI the top-level
+Verilator runs are made once, by `make coverage`, and the bridge liveness
+proof, which takes about 14 minutes, is left to `make formal`. The tools
+behind each step are bound in `tools/` (see `tools/README.rst`).
 
 ## Measured results
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| fault-free POST, 24 macros, budget 8, reset release to `mem_ready_o` | 56,000 cycles | 51,445 cycles | `make test` (`post_full`) |
+| fault-free POST, 24 macros, budget 8, reset release to `mem_ready_o` | 56,000 cycles | 51,455 cycles | `make test` (`post_full`) |
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
-| analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 99.8% (1,995 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | -15.3 ps (spare-row write enable of a hash-head collar, unbuffered); the layout estimate meets it with 0.6 ps | `make synth` |
-| functional path through a collar, worst | 625 ps | 176 ps (history read data) | `make synth` |
-| cells, registers | not set | 139,358 cells, 35,561 registers | `make synth` |
-
-The five disagreements of the analyzer are maps that need a new column entry
-at a spare row's recorded bad column where no fail lies. The allocation
-procedure of the specification tries only columns with a residual fail.
+| analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 100% (2,000 of 2,000) | `make test` (bira maps) |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +20.3 ps (`clk_i`), +166.7 ps (port to port), no path failing | `make synth` |
+| functional path through a collar, worst | 625 ps | 212 ps (history read data) | `make synth` |
+| cells, registers | not set | 153,731 cells, 37,714 registers | `make synth` |
+| line and branch coverage of the RTL by the top-level tests | 90% each | 97.8% of lines (2,709 of 2,770), 96.7% of branches (932 of 964) | `make coverage` |
+| test plan cover points | all | 129 of 135 | `make coverage` |
 
 ## Known issues
 
-Not yet built (ports present, outputs driven inactive):
+Not run:
 
-- Repair manager beyond the fuse load: merge of in-field repairs, spare tests,
-  applying a proposal at a job boundary, retest. `REPAIR` registers show fuse
-  repairs only and POST reports failing macros without repairing them.
-- Quiesce handshake (`qsc_req_o` held low), so software runs after
-  `mem_ready_o` do not check for live streams.
-- Slicing, ECC-triggered tests (`ecc_ce_i`, `ecc_ue_i` unused) and the
-  software lock (`CTRL.LOCK` is stored but has no effect).
-- The fault response acts on unrepairable verdicts only, because repairable
-  verdicts are not yet applied.
-- Line and branch coverage, layout (`make pnr`), equivalence of the routed
-  netlist.
+- Layout (`make pnr`), equivalence of a routed netlist, the top-level test
+  on the synthesized netlist and the reset check of the netlist from X. The
+  design (154,000 cells) is above the size at which the layout is to be taken
+  at reduced sizes or unit by unit, and no layout configuration is in `syn/`
+  yet.
 
 Checks and limits:
 
-- `make synth` misses 480 MHz before layout by 15.3 ps on the spare-row write
-  enables of the collars, a net that fans out to a whole row of flops and is
-  left unbuffered in the report (the synthesis layout estimate meets it). Two
-  rounds of pipelining (APB decode, START range check, analyzer allocation)
-  closed the other paths; the best figure of an earlier run was +28.2 ps. The
-  planned fix registers the spare-row write. The layout has not been run, and
-  the design (139,000 cells) is above the size at which the layout is to be
-  taken at reduced sizes or unit by unit.
-- The bridge's liveness proof takes 14 minutes (`make formal`), over the five
-  minutes aimed at for one proof. The bridge proofs assume resets at least
-  three clock edges long and eight quiet edges between them.
-- The analyzer disagrees with the exhaustive solver on 5 of 2,000 maps (see
-  above), inside the 98% requirement.
-- An engine-domain reset between the complement write and the restore of a
-  transparent word leaves that word complemented (stated in the
-  specification).
+- The bridge's liveness proof takes 14 minutes, over the five minutes aimed
+  at for one proof, and runs in `make formal` but not in CI. The bridge
+  proofs assume resets at least three clock edges long and eight quiet edges
+  between them.
+- Coverage is measured on the top-level tests only. The unit testbenches
+  would add a build each and do not fit the CI time.
+- Six cover points of the test plan are not hit by any test yet: the TAP
+  refusals of a START while a run is active, of a program write, of a
+  `REPAIR` write and of a transparent range write, a status capture within
+  four cycles of the end of a failing run, and a defect in the column that
+  carries no data seen by the transparent tester without a fail.
+- No top-level test catches the transparent tester between its complement
+  write and its restore at the moment a fence arrives on the macro it is
+  sweeping (design review row R-23), or at the moment of a remap. The
+  scheduler's window hold makes the remap case unreachable, and the fence
+  case is covered by `fence_runtime` only for the other macro of the stream.
+- Some outcomes of the specification have no top-level test yet: a START
+  written in the cycle the quiesce handshake becomes free, a test of the
+  tables and a slice of a stream due together, and the rotation of ECC
+  triggers over several history macros. The scheduler's unit testbench
+  covers them.
+- When the repair flow's own run ends unrepairable, the fault response sees
+  two unrepairable results two cycles apart (the analyzer's word and the
+  flow's verdict). `mce_o` and the fence event are raised twice, which is
+  visible only if software clears them in between.
