@@ -682,6 +682,22 @@ neither clock runs more than two edges while the other stands, and no
 metastability. ``bridge:live`` takes 14 minutes, over the five minutes aimed
 at for a proof, and is therefore not run in CI.
 
+Coverage
+--------
+
+``make coverage`` (``dv/run_coverage.py``) runs the top-level tests in
+Verilator with line and branch coverage and the cover properties of
+``dv/tb/cmb_cover.sv``, merges the data and measures the files under
+``rtl/`` only. Exclusions, each with its reason, are listed in
+``dv/coverage_waivers.txt``: assertion blocks, functions evaluated only at
+elaboration and three case defaults that no state reaches. A missed target
+or cover point is printed as MISSED. The script fails when a tool or file is
+missing, a line of the data cannot be parsed or a test fails. CI runs the
+top-level Verilator tests only here. The last run measured 97.8% of lines
+and 96.7% of branches and hit 129 of the 135 cover points (the misses are
+listed in the README's known issues). The unit testbenches are not part of
+the figures.
+
 Mutants
 -------
 
