@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+)$")
+COUNT_LINE = re.compile(r"(unrouted nets|cells) (\d+)$")
+AREA_LINE = re.compile(r"area (\d+\.\d+)$")
+PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
+DELAY_LINE = re.compile(
+    r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\]"
+    r"(?: -clock_fall)? -(min|max) -add_delay \[get_ports \{(\S+)\}\]$"
+)
+CLOCK_PORT = re.compile(r"create_clock .*\[get_ports \{(\S+)\}\]$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text().splitlines()
+
+
+def corner_figures(path):
+    figures = {}
+    for line in read(path):
+        if match := CORNER_LINE.match(line):
+            figures[match[1]] = (float(match[2]), float(match[3]))
+        elif match := COUNT_LINE.match(line):
+            figures[match[1]] = int(match[2])
+        elif match := AREA_LINE.match(line):
+            figures["area"] = float(match[1])
+        else:
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    for key in (*CORNERS, "unrouted nets", "cells", "area"):
+        if key not in figures:
+            raise ReportError(f"{path}: no '{key}' line")
+    return figures
+
+
+# the router's report holds one block per violation, each opened by its type
+def drc_count(path):
+    count = 0
+    for line in read(path):
+        if line.startswith("violation type:"):
+            count += 1
+        elif line.strip() and not line[0].isspace():
+            raise ReportError(f"{path}: cannot parse '{line}'")
+    return count
+
+
+def netlist_ports(path, design):
+    ports = []
+    inside = False
+    for line in read(path):
+        if line.startswith(f"module {design} "):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        elif inside and (match := PORT_LINE.match(line)):
+            if match[2] is None:
+                ports.append(match[4])
+            else:
+                high, low = int(match[2]), int(match[3])
+                step = 1 if high >= low else -1
+                ports += [f"{match[4]}[{bit}]" for bit in range(low, high + step, step)]
+    if not ports:
+        raise ReportError(f"{path}: no ports of {design}")
+    return ports
+
+
+# ports of the final constraints that lack a minimum or a maximum delay
+def ports_without_delays(sdc_path, ports):
+    clocks = set()
+    delays = {}
+    recovery_off = False
+    for line in read(sdc_path):
+        if match := CLOCK_PORT.match(line):
+            clocks.add(match[1])
+        elif match := DELAY_LINE.match(line):
+            delays.setdefault(match[3], set()).add(match[2])
+        elif line.startswith("set_input_delay") or line.startswith("set_output_delay"):
+            raise ReportError(f"{sdc_path}: cannot parse '{line}'")
+        elif re.match(r"set sta_recovery_removal_checks_enabled 0", line):
+            recovery_off = True
+    missing = [
+        port for port in ports if port not in clocks and delays.get(port) != {"min", "max"}
+    ]
+    return missing, recovery_off
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default="build/pnr")
+    parser.add_argument("designs", nargs="+")
+    args = parser.parse_args()
+
+    failures = []
+    rows = []
+    for design in args.designs:
+        base = f"asap7/{design}/base"
+        work = Path(args.build) / design
+        reports = work / "reports" / base
+        results = work / "results" / base
+        try:
+            figures = corner_figures(reports / "6_corners.rpt")
+            drc = drc_count(reports / "5_route_drc.rpt")
+            ports = netlist_ports(results / "6_final.v", design)
+            missing, recovery_off = ports_without_delays(results / "6_final.sdc", ports)
+        except ReportError as error:
+            failures.append(str(error))
+            continue
+
+        if missing:
+            failures.append(f"{design}: no minimum and maximum delay on {', '.join(missing[:8])}")
+        if recovery_off:
+            failures.append(f"{design}: recovery and removal checks are off in the final constraints")
+        if figures["unrouted nets"]:
+            failures.append(f"{design}: {figures['unrouted nets']} unrouted nets")
+        if drc:
+            failures.append(f"{design}: {drc} router DRC violations")
+        for corner in CORNERS:
+            setup, hold = figures[corner]
+            if setup < 0 or hold < 0:
+                failures.append(f"{design}: {corner} setup {setup} ps, hold {hold} ps")
+            rows.append(
+                (design, corner, setup, hold, figures["unrouted nets"], drc,
+                 figures["cells"], figures["area"])
+            )
+
+    print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}"
+          f"{'unrouted':>10}{'DRC':>6}{'cells':>8}{'area um2':>10}")
+    for design, corner, setup, hold, unrouted, drc, cells, area in rows:
+        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps"
+              f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
+    for failure in failures:
+        print(f"FAIL {failure}")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
