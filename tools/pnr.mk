@@ -1,0 +1,42 @@
+include tools/flow.mk
+
+DESIGNS    ?= cmb_top_small cmb_collar_hist
+BUILD      ?= build/pnr
+NUM_CORES  ?= 3
+PYTHON     ?= python3
+
+PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+LIB_DIR      = $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS    = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+               $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+               $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+               $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+               $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+LEFS         = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+               $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+# gatesyn with the flow's cell choice, then the stock flow on laypnr
+SYNTH_FLAGS  = --same-polarity --threads $(NUM_CORES) \
+               $(foreach lib,$(SLOW_LIBS),--lib $(lib)) $(foreach lef,$(LEFS),--lef $(lef)) \
+               --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+               --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
+
+work    = $(abspath $(BUILD))/$(1)
+netlist = $(call work,$(1))/synth/$(1).v
+
+.PHONY: pnr $(addprefix pnr-,$(DESIGNS))
+
+pnr: $(addprefix pnr-,$(DESIGNS))
+	$(PYTHON) syn/layout_report.py --build $(BUILD) $(DESIGNS)
+
+$(addprefix pnr-,$(DESIGNS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || (echo "pnr: FLOW_HOME is not set, the stock flow cannot be found"; exit 1)
+	rm -rf $(call work,$*)
+	mkdir -p $(call work,$*)/synth
+	$(SYNTH) --top $* -F rtl/$*.f --sdc syn/layout.sdc $(SYNTH_FLAGS) -o $(call netlist,$*) \
+	  > $(call work,$*)/synth/synth.log 2>&1 || (tail -40 $(call work,$*)/synth/synth.log; exit 1)
+	@grep -E "FLOW-04[06]" $(call work,$*)/synth/synth.log
+	$(MAKE) -f $(FLOW_HOME)/Makefile finish \
+	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN=$* WORK_HOME=$(call work,$*) \
+	  SYNTH_NETLIST_FILES=$(call netlist,$*) OPENROAD_EXE=$(shell command -v $(LAYOUT)) NUM_CORES=$(NUM_CORES) \
+	  > $(call work,$*)/flow.log 2>&1 || (tail -40 $(call work,$*)/flow.log; exit 1)
