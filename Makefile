@@ -11,7 +11,7 @@ JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
 
-.PHONY: all lint test elab synth formal model mutants coverage ci clean
+.PHONY: all lint test elab synth pnr formal model mutants coverage ci clean
 
 all: lint test elab
 
@@ -32,6 +32,9 @@ elab:
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
+
+pnr:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD)/pnr
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
