@@ -6,7 +6,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
-CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+)$")
+CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+)$")
 COUNT_LINE = re.compile(r"(unrouted nets|cells) (\d+)$")
 AREA_LINE = re.compile(r"area (\d+\.\d+)$")
 PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
@@ -31,7 +31,7 @@ def corner_figures(path):
     figures = {}
     for line in read(path):
         if match := CORNER_LINE.match(line):
-            figures[match[1]] = (float(match[2]), float(match[3]))
+            figures[match[1]] = (float(match[2]), float(match[3]), float(match[4]))
         elif match := COUNT_LINE.match(line):
             figures[match[1]] = int(match[2])
         elif match := AREA_LINE.match(line):
@@ -126,18 +126,18 @@ def main():
         if drc:
             failures.append(f"{design}: {drc} router DRC violations")
         for corner in CORNERS:
-            setup, hold = figures[corner]
+            setup, hold, ports = figures[corner]
             if setup < 0 or hold < 0:
                 failures.append(f"{design}: {corner} setup {setup} ps, hold {hold} ps")
             rows.append(
-                (design, corner, setup, hold, figures["unrouted nets"], drc,
+                (design, corner, setup, hold, ports, figures["unrouted nets"], drc,
                  figures["cells"], figures["area"])
             )
 
-    print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}"
+    print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}{'port paths':>12}"
           f"{'unrouted':>10}{'DRC':>6}{'cells':>8}{'area um2':>10}")
-    for design, corner, setup, hold, unrouted, drc, cells, area in rows:
-        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps"
+    for design, corner, setup, hold, ports, unrouted, drc, cells, area in rows:
+        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>9.1f} ps"
               f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
     for failure in failures:
         print(f"FAIL {failure}")
