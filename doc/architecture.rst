@@ -275,5 +275,86 @@ allocation registers the picked rows before it places them. The spare-row
 write is registered, as the collar section describes. The engine's write
 enable selects between two words that are already column-shifted, so it
 meets one mux level on its way to the macro. The ECC unit picks its next
-target by isolating the lowest set bit instead of walking the macros. The
-layout has not been run.
+target by isolating the lowest set bit instead of walking the macros.
+
+Macros in the reference flow
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each macro class is padded onto the SRAM macros of the flow's ASAP7
+platform, placed side by side so that no read mux is needed. The flow has no
+two-port macro of 2048 rows, so the history macro takes the size and timing
+of a one-port pair and both of its ports are given the figures of that pair.
+The flow's one two-port macro, the register file, has the same figures.
+
+.. table::
+
+   ========== ============ ==================== ============= ==============
+   class      rows x bits  flow macro           tiling        padding
+   ========== ============ ==================== ============= ==============
+   history    2048 x 73    ``fakeram7_2048x39`` 2 wide        5 bits
+   hash head  1024 x 65    ``fakeram7_2048x39`` 2 wide        1024 rows,
+                                                              13 bits
+   Huffman    512 x 37     ``fakeram_512x8``    5 wide        3 bits
+   ========== ============ ==================== ============= ==============
+
+The Liberty files of both macros give one typical corner and the same
+figures on every pin: 218 ps from clock to read data, and 50 ps of setup
+and of hold on address, data and enables. The layout SDC starts its macro
+budgets from these figures and allows 150 ps for the wiring between a
+collar and its macro and the skew between their clocks. The earliest read
+data is taken at half the access time because the macros have no fast
+corner. The collar keeps 625 ps (30% of the cycle) on each functional path
+and the engine gets the rest.
+
+.. table::
+
+   ======================= ============================ ===========================
+   ports                   maximum delay                minimum delay
+   ======================= ============================ ===========================
+   macro read data in      218 + 150 = 368 ps           218 / 2 = 109 ps
+   macro request out       50 + 150 = 200 ps            -50 ps (macro hold)
+   engine request in       2083 - 625 - 200 = 1258 ps   104 ps (5%)
+   engine read data out    2083 - 625 - 368 = 1090 ps   0 ps
+   ======================= ============================ ===========================
+
+Layout
+~~~~~~
+
+The full design is past the 40,000 cells above which the specification takes
+the layout at reduced sizes or unit by unit. Two designs are laid out with
+one configuration and one SDC (``syn/config.mk``, ``syn/layout.sdc``), the
+design being picked by ``DESIGNS``:
+
+* ``cmb_top_small``, the whole controller at the small configuration.
+* ``cmb_collar_hist``, one full-size history collar (``cmb_collar_2p`` at the
+  default configuration, 2048 x 72) under the engine's port names. It carries
+  the engine's functional paths at 480 MHz and is placed sixteen times in the
+  block.
+
+The macros hang off the block's ports, so no macro is placed inside either
+layout. Both are synthesized against the slow-corner libraries and laid out
+by the stock flow for ASAP7 with the slow (``WC``) and fast (``BC``) corners.
+Before placement only data pins are timed, because the reset nets are not
+buffered until then, and recovery and removal are timed from the clock tree
+on. ``syn/layout_report.py`` reads the flow's reports and fails on an
+unrouted net, a router DRC violation, a negative setup or hold slack at
+either corner, a port without both a minimum and a maximum delay, or a
+report or line it cannot read.
+
+.. table::
+
+   ================= ====== ========= ======== ============ ======== ===== ====== ==========
+   design            corner setup WNS hold WNS port to port unrouted DRC   cells  area
+                                               setup WNS                          (um\ :sup:`2`)
+   ================= ====== ========= ======== ============ ======== ===== ====== ==========
+   ``cmb_top_small`` WC     405.6 ps  46.2 ps  405.6 ps     0        0     28,338 4,157.0
+   ``cmb_top_small`` BC     515.5 ps  18.5 ps  515.5 ps     0        0     28,338 4,157.0
+   history collar    WC     304.7 ps  35.9 ps  310.2 ps     0        0     6,008  841.6
+   history collar    BC     469.5 ps  21.7 ps  469.5 ps     0        0     6,008  841.6
+   ================= ====== ========= ======== ============ ======== ===== ====== ==========
+
+The figures are those of ``make pnr``. At the slow corner the collar's worst
+functional paths take 315 ps from the engine's read enable to the macro and
+252 ps from the macro's read data to the engine, of the 625 ps they are
+given. The worst path of ``cmb_top_small`` is the history write data from
+the engine's write enable to the macro, which takes 219 ps.
