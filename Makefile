@@ -20,6 +20,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_top_small -F $(SMALL_F) lint/waivers.vlt
 	$(SLANG) --top $(TOP) -F $(RTL_F) --error-limit 50
 	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_collar_hist -F rtl/cmb_collar_hist.f lint/waivers.vlt
+	$(SLANG) --top cmb_collar_hist -F rtl/cmb_collar_hist.f --error-limit 50
 
 test:
 	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS) --skip $(TEST_SKIP)
