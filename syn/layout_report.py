@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import re
 import sys
 from pathlib import Path
@@ -14,6 +15,7 @@ DELAY_LINE = re.compile(
     r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\]"
     r"(?: -clock_fall)? -(min|max) -add_delay \[get_ports \{(\S+)\}\]$"
 )
+DRC_DETAILS = ("srcs:", "bbox", "comment:", "congestion")
 CLOCK_PORT = re.compile(r"create_clock .*\[get_ports \{(\S+)\}\]$")
 
 
@@ -44,14 +46,22 @@ def corner_figures(path):
     return figures
 
 
-# the router's report holds one block per violation, each opened by its type
-def drc_count(path):
+# the router's report holds one block per violation, opened by its type
+def drc_count(path, metrics_path):
     count = 0
     for line in read(path):
-        if line.startswith("violation type:"):
+        text = line.strip()
+        if text.startswith("violation type:"):
             count += 1
-        elif line.strip() and not line[0].isspace():
+        elif text and not text.startswith(DRC_DETAILS):
             raise ReportError(f"{path}: cannot parse '{line}'")
+    try:
+        metrics = json.loads("\n".join(read(metrics_path)))
+        routed = metrics["detailedroute__route__drc_errors"]
+    except (ValueError, KeyError):
+        raise ReportError(f"{metrics_path}: no DRC count of the router")
+    if routed != count:
+        raise ReportError(f"{path}: {count} violations, the router counted {routed}")
     return count
 
 
@@ -107,10 +117,11 @@ def main():
         base = f"asap7/{design}/base"
         work = Path(args.build) / design
         reports = work / "reports" / base
+        logs = work / "logs" / base
         results = work / "results" / base
         try:
             figures = corner_figures(reports / "6_corners.rpt")
-            drc = drc_count(reports / "5_route_drc.rpt")
+            drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
             ports = netlist_ports(results / "6_final.v", design)
             missing, recovery_off = ports_without_delays(results / "6_final.sdc", ports)
         except ReportError as error:
