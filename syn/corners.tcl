@@ -1,4 +1,3 @@
-set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
 # worst slack by corner, and of the paths from port to port alone
@@ -15,7 +14,7 @@ foreach corner $::env(CORNERS) {
 
 # signal nets with two pins or more and no wire
 set unrouted 0
-foreach net [$block getNets] {
+foreach net [[ord::get_db_block] getNets] {
   if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
     continue
   }
@@ -27,19 +26,4 @@ foreach net [$block getNets] {
   }
 }
 puts $report "unrouted nets $unrouted"
-
-# cells and their area, fillers and taps left out
-set physical [find_physical_only_masters]
-set cells 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master getName] in $physical} {
-    continue
-  }
-  incr cells
-  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * [ord::dbu_to_microns [$master getHeight]]}]
-}
-puts $report "cells $cells"
-puts $report [format "area %.1f" $area]
 close $report

@@ -8,8 +8,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+)$")
-COUNT_LINE = re.compile(r"(unrouted nets|cells) (\d+)$")
-AREA_LINE = re.compile(r"area (\d+\.\d+)$")
+UNROUTED_LINE = re.compile(r"unrouted nets (\d+)$")
 PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
 DELAY_LINE = re.compile(
     r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\]"
@@ -34,16 +33,22 @@ def corner_figures(path):
     for line in read(path):
         if match := CORNER_LINE.match(line):
             figures[match[1]] = (float(match[2]), float(match[3]), float(match[4]))
-        elif match := COUNT_LINE.match(line):
-            figures[match[1]] = int(match[2])
-        elif match := AREA_LINE.match(line):
-            figures["area"] = float(match[1])
+        elif match := UNROUTED_LINE.match(line):
+            figures["unrouted nets"] = int(match[1])
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
-    for key in (*CORNERS, "unrouted nets", "cells", "area"):
+    for key in (*CORNERS, "unrouted nets"):
         if key not in figures:
             raise ReportError(f"{path}: no '{key}' line")
     return figures
+
+
+def metrics(path, keys):
+    try:
+        values = json.loads("\n".join(read(path)))
+        return [values[key] for key in keys]
+    except (ValueError, KeyError) as error:
+        raise ReportError(f"{path}: no {error}")
 
 
 # the router's report holds one block per violation, opened by its type
@@ -55,14 +60,24 @@ def drc_count(path, metrics_path):
             count += 1
         elif text and not text.startswith(DRC_DETAILS):
             raise ReportError(f"{path}: cannot parse '{line}'")
-    try:
-        metrics = json.loads("\n".join(read(metrics_path)))
-        routed = metrics["detailedroute__route__drc_errors"]
-    except (ValueError, KeyError):
-        raise ReportError(f"{metrics_path}: no DRC count of the router")
+    (routed,) = metrics(metrics_path, ["detailedroute__route__drc_errors"])
     if routed != count:
         raise ReportError(f"{path}: {count} violations, the router counted {routed}")
     return count
+
+
+# the worst slack over the corners must be the one of the flow's final report
+def final_figures(path, figures):
+    setup, hold, cells, area = metrics(path, [
+        "finish__timing__setup__ws",
+        "finish__timing__hold__ws",
+        "finish__design__instance__count__stdcell",
+        "finish__design__instance__area__stdcell",
+    ])
+    for side, worst in ((0, setup), (1, hold)):
+        if abs(min(figures[corner][side] for corner in CORNERS) - worst) > 0.1:
+            raise ReportError(f"{path}: worst slack {worst} is not that of the corners")
+    return cells, area
 
 
 def netlist_ports(path, design):
@@ -122,6 +137,7 @@ def main():
         try:
             figures = corner_figures(reports / "6_corners.rpt")
             drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.json")
+            cells, area = final_figures(logs / "6_report.json", figures)
             ports = netlist_ports(results / "6_final.v", design)
             missing, recovery_off = ports_without_delays(results / "6_final.sdc", ports)
         except ReportError as error:
@@ -141,8 +157,7 @@ def main():
             if setup < 0 or hold < 0:
                 failures.append(f"{design}: {corner} setup {setup} ps, hold {hold} ps")
             rows.append(
-                (design, corner, setup, hold, ports, figures["unrouted nets"], drc,
-                 figures["cells"], figures["area"])
+                (design, corner, setup, hold, ports, figures["unrouted nets"], drc, cells, area)
             )
 
     print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}{'port paths':>12}"
