@@ -343,18 +343,19 @@ report or line it cannot read.
 
 .. table::
 
-   ================= ====== ========= ======== ============ ======== ===== ====== ==========
-   design            corner setup WNS hold WNS port to port unrouted DRC   cells  area
-                                               setup WNS                          (um\ :sup:`2`)
-   ================= ====== ========= ======== ============ ======== ===== ====== ==========
-   ``cmb_top_small`` WC     405.6 ps  46.2 ps  405.6 ps     0        0     28,338 4,157.0
-   ``cmb_top_small`` BC     515.5 ps  18.5 ps  515.5 ps     0        0     28,338 4,157.0
-   history collar    WC     304.7 ps  35.9 ps  310.2 ps     0        0     6,008  841.6
-   history collar    BC     469.5 ps  21.7 ps  469.5 ps     0        0     6,008  841.6
-   ================= ====== ========= ======== ============ ======== ===== ====== ==========
+   =================== ====== ========= ======== ============ ======== === ====== ==============
+   design              corner setup WNS hold WNS port to port unrouted DRC cells  area
+                                                 setup WNS                        (um\ :sup:`2`)
+   =================== ====== ========= ======== ============ ======== === ====== ==============
+   ``cmb_top_small``   WC     405.6 ps  46.2 ps  405.6 ps     0        0   29,489 4,190.6
+   ``cmb_top_small``   BC     515.5 ps  18.5 ps  515.5 ps     0        0   29,489 4,190.6
+   ``cmb_collar_hist`` WC     304.7 ps  35.9 ps  310.2 ps     0        0   6,366  852.1
+   ``cmb_collar_hist`` BC     469.5 ps  21.7 ps  469.5 ps     0        0   6,366  852.1
+   =================== ====== ========= ======== ============ ======== === ====== ==============
 
-The figures are those of ``make pnr``. At the slow corner the collar's worst
-functional paths take 315 ps from the engine's read enable to the macro and
-252 ps from the macro's read data to the engine, of the 625 ps they are
-given. The worst path of ``cmb_top_small`` is the history write data from
-the engine's write enable to the macro, which takes 219 ps.
+The figures are those of ``make pnr``. Cells and area count the taps and
+leave out the fillers. At the slow corner the collar's worst functional
+paths take 315 ps from the engine's read enable to the macro and 252 ps from
+the macro's read data to the engine, of the 625 ps they are given. The worst
+path of ``cmb_top_small`` is the history write data from the engine's write
+enable to the macro, which takes 219 ps.
