@@ -31,6 +31,7 @@ pnr: $(addprefix pnr-,$(DESIGNS))
 
 $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || (echo "pnr: FLOW_HOME is not set, the stock flow cannot be found"; exit 1)
+	@command -v $(LAYOUT) > /dev/null || (echo "pnr: $(LAYOUT) is not on PATH"; exit 1)
 	rm -rf $(call work,$*)
 	mkdir -p $(call work,$*)/synth
 	$(SYNTH) --top $* -F rtl/$*.f --sdc syn/layout.sdc $(SYNTH_FLAGS) -o $(call netlist,$*) \
