@@ -6,7 +6,7 @@ export DESIGN_NICKNAME  = $(DESIGN)
 export PLATFORM         = asap7
 
 export VERILOG_FILES    = $(SYNTH_NETLIST_FILES)
-export SDC_FILE         = $(SYN_DIR)/layout.sdc
+export SDC_FILE         = $(SYN_DIR)/cmb.sdc
 
 # slow and fast corners
 export CORNER           = WC

@@ -1,0 +1,130 @@
+# times in ps, the unit of the ASAP7 libraries
+
+# clocks
+set clk_period 2083
+set tck_period 20000
+
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# port delays refer to a virtual copy of the engine clock, so the clock tree
+# latency of the block is not handed to its input paths as extra time
+create_clock -name clk_v -period $clk_period
+
+set has_tap [llength [get_ports -quiet tck_i]]
+if {$has_tap} {
+  create_clock -name tck_i -period $tck_period [get_ports tck_i]
+  set_clock_groups -asynchronous -group [get_clocks {clk_i clk_v}] -group [get_clocks tck_i]
+}
+
+# delays on the virtual clock, for the ports of a group that the design has
+proc set_port_budget {direction ports max min} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  set_${direction}_delay -max $max -clock clk_v $ports
+  set_${direction}_delay -min $min -clock clk_v $ports
+}
+
+# macro figures
+# The history and hash-head macros are padded onto fakeram7_2048x39 and the
+# Huffman macros onto fakeram_512x8. Their Liberty files give the same figures
+# for every pin (0.218 ns clock to read data, 0.050 ns setup and hold, typical
+# corner only).
+set macro_access 218
+set macro_setup 50
+set macro_hold 50
+
+# Wiring between a collar and its macro, and the skew between their clocks,
+# are allowed 150 ps. The earliest read data is taken as half the access time
+# because the macro has no fast-corner model.
+set macro_wire 150
+set macro_in_max [expr {$macro_access + $macro_wire}]
+set macro_in_min [expr {0.5 * $macro_access}]
+set macro_out_max [expr {$macro_setup + $macro_wire}]
+set macro_out_min [expr {-$macro_hold}]
+
+# engine ports
+# The collar keeps 30% of the cycle on each functional path and the engine
+# gets the rest, so its request is due after 1258 ps and it needs the read
+# data 1090 ps before the next edge.
+set collar_share [expr {0.30 * $clk_period}]
+set engine_in_max [expr {$clk_period - $collar_share - $macro_out_max}]
+set engine_in_min [expr {0.05 * $clk_period}]
+set engine_out_max [expr {$clk_period - $collar_share - $macro_in_max}]
+set engine_out_min 0
+
+set engine_inputs [get_ports -quiet {eng_hist_*_i eng_hash_*_i eng_huff_*_i}]
+set engine_outputs [get_ports -quiet {eng_hist_*_o eng_hash_*_o eng_huff_*_o}]
+set macro_inputs [get_ports -quiet {mem_hist_*_i mem_hash_*_i mem_huff_*_i}]
+set macro_outputs [get_ports -quiet {mem_hist_*_o mem_hash_*_o mem_huff_*_o}]
+
+set_port_budget input $engine_inputs $engine_in_max $engine_in_min
+set_port_budget output $engine_outputs $engine_out_max $engine_out_min
+set_port_budget input $macro_inputs $macro_in_max $macro_in_min
+set_port_budget output $macro_outputs $macro_out_max $macro_out_min
+
+# APB, fuse box, scheduler and error ports of the block
+set system_in_max [expr {0.50 * $clk_period}]
+set system_in_min [expr {0.05 * $clk_period}]
+set system_out_max [expr {0.50 * $clk_period}]
+set system_out_min 0
+
+set system_inputs [get_ports -quiet {
+  rst_ni post_en_i post_budget_i*
+  psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*
+  fuse_ack_i fuse_data_i* fuse_err_i
+  qsc_ack_i stream_live_i* ecc_ce_i* ecc_ue_i*
+}]
+set system_outputs [get_ports -quiet {
+  prdata_o* pready_o pslverr_o
+  fuse_req_o fuse_addr_o*
+  qsc_req_o qsc_streams_o* qsc_tables_o mem_ready_o mce_o stream_fence_o* job_retry_o* irq_o
+}]
+
+set_port_budget input $system_inputs $system_in_max $system_in_min
+set_port_budget output $system_outputs $system_out_max $system_out_min
+
+# controller ports of a collar laid out alone
+# They meet registers of the March engine, transparent tester and analyzer
+# across the block, so each side keeps 40% of the cycle for its own logic and
+# the wiring to the collars.
+set unit_in_max [expr {0.40 * $clk_period}]
+set unit_in_min [expr {0.05 * $clk_period}]
+set unit_out_max [expr {0.40 * $clk_period}]
+set unit_out_min 0
+
+set unit_inputs [get_ports -quiet {
+  mode_i* remap_i* op_i* cmp_mask_i* clr_i cap_load_i
+  tt_start_i tt_addr_i* tt_last_i* tt_stop_i
+}]
+set unit_outputs [get_ports -quiet {
+  rec_o* cap_o* fail_flag_o fail_cnt_o* proto_err_o
+  tt_idle_o tt_done_o tt_skip_o tt_fail_o tt_rec_o*
+}]
+
+set_port_budget input $unit_inputs $unit_in_max $unit_in_min
+set_port_budget output $unit_outputs $unit_out_max $unit_out_min
+
+# TAP ports
+# TMS and TDI come from the upstream TDO, which changes on the falling edge of TCK.
+# TDO changes on the falling edge here and is taken on the rising edge downstream.
+if {$has_tap} {
+  set tap_in_max [expr {0.20 * $tck_period}]
+  set tap_in_min [expr {0.02 * $tck_period}]
+  set tap_out_max [expr {0.20 * $tck_period}]
+  set tap_out_min 0
+
+  set_input_delay -max $tap_in_max -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
+  set_input_delay -min $tap_in_min -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
+  set_input_delay -max $tap_in_max -clock tck_i [get_ports trst_ni]
+  set_input_delay -min $tap_in_min -clock tck_i [get_ports trst_ni]
+  set_output_delay -max $tap_out_max -clock tck_i [get_ports {tdo_o tdo_oe_o}]
+  set_output_delay -min $tap_out_min -clock tck_i [get_ports {tdo_o tdo_oe_o}]
+}
+
+# static straps
+# The straps are tied at the board and only sampled after reset release, so no path from them is timed.
+set post_straps [get_ports -quiet {post_en_i post_budget_i*}]
+if {[llength $post_straps]} {
+  set_false_path -from $post_straps
+}
