@@ -34,8 +34,9 @@ $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	@command -v $(LAYOUT) > /dev/null || (echo "pnr: $(LAYOUT) is not on PATH"; exit 1)
 	rm -rf $(call work,$*)
 	mkdir -p $(call work,$*)/synth
-	$(SYNTH) --top $* -F rtl/$*.f --sdc syn/layout.sdc $(SYNTH_FLAGS) -o $(call netlist,$*) \
+	$(SYNTH) --top $* -F rtl/$*.f --sdc syn/cmb.sdc $(SYNTH_FLAGS) -o $(call netlist,$*) \
 	  > $(call work,$*)/synth/synth.log 2>&1 || (tail -40 $(call work,$*)/synth/synth.log; exit 1)
+	@! grep -E "SDC-00[0-9]" $(call work,$*)/synth/synth.log || (echo "pnr: a line of syn/cmb.sdc was not applied"; exit 1)
 	@grep -E "FLOW-04[06]" $(call work,$*)/synth/synth.log
 	$(MAKE) -f $(FLOW_HOME)/Makefile finish \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN=$* WORK_HOME=$(call work,$*) \

@@ -1,6 +1,6 @@
-# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR LIB...
-lassign $argv top filelist sdc outdir
-set libs [lrange $argv 4 end]
+# usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS LIB...
+lassign $argv top filelist sdc outdir threads
+set libs [lrange $argv 5 end]
 
 # register name prefixes of each unit, for the grouped path report
 set units {
@@ -16,16 +16,22 @@ set units {
 
 # functional paths through the collars, engine and macro ports
 set collar_paths {
-  hist_read_addr   eng_hist_raddr_i* mem_hist_raddr_o*
-  hist_write_addr  eng_hist_waddr_i* mem_hist_waddr_o*
-  hist_write_data  eng_hist_wdata_i* mem_hist_wdata_o*
-  hist_read_data   mem_hist_rdata_i* eng_hist_rdata_o*
-  hash_addr        eng_hash_addr_i*  mem_hash_addr_o*
-  hash_write_data  eng_hash_wdata_i* mem_hash_wdata_o*
-  hash_read_data   mem_hash_rdata_i* eng_hash_rdata_o*
-  huff_addr        eng_huff_addr_i*  mem_huff_addr_o*
-  huff_write_data  eng_huff_wdata_i* mem_huff_wdata_o*
-  huff_read_data   mem_huff_rdata_i* eng_huff_rdata_o*
+  hist_read_enable  eng_hist_re_i*    mem_hist_*_o*
+  hist_write_enable eng_hist_we_i*    mem_hist_*_o*
+  hist_read_addr    eng_hist_raddr_i* mem_hist_raddr_o*
+  hist_write_addr   eng_hist_waddr_i* mem_hist_waddr_o*
+  hist_write_data   eng_hist_wdata_i* mem_hist_wdata_o*
+  hist_read_data    mem_hist_rdata_i* eng_hist_rdata_o*
+  hash_select       eng_hash_cs_i*    mem_hash_*_o*
+  hash_write_enable eng_hash_we_i*    mem_hash_*_o*
+  hash_addr         eng_hash_addr_i*  mem_hash_addr_o*
+  hash_write_data   eng_hash_wdata_i* mem_hash_wdata_o*
+  hash_read_data    mem_hash_rdata_i* eng_hash_rdata_o*
+  huff_select       eng_huff_cs_i*    mem_huff_*_o*
+  huff_write_enable eng_huff_we_i*    mem_huff_*_o*
+  huff_addr         eng_huff_addr_i*  mem_huff_addr_o*
+  huff_write_data   eng_huff_wdata_i* mem_huff_wdata_o*
+  huff_read_data    mem_huff_rdata_i* eng_huff_rdata_o*
 }
 
 # source files and include folders of a file list
@@ -117,7 +123,7 @@ proc unit_objects {patterns} {
 
 # setup
 file mkdir $outdir
-set_thread_count 8
+set_thread_count $threads
 set_design_rules -same_polarity
 foreach lib $libs {
   read_liberty $lib
@@ -183,6 +189,7 @@ foreach {name from to} $collar_paths {
   set starts [get_ports -quiet $from]
   set ends [get_ports -quiet $to]
   if {[llength $starts] == 0 || [llength $ends] == 0} {
+    puts $fh [format "%-17s %-18s %-18s no such ports" $name $from $to]
     continue
   }
   report_checks -from $starts -to $ends -path_count 1 > $outdir/collar_$name.rpt
@@ -192,6 +199,6 @@ foreach {name from to} $collar_paths {
   } else {
     set logic [format %.1f [expr {$arrival - $delay}]]
   }
-  puts $fh [format "%-16s %-18s %-18s collar delay %8s ps  slack %s ps" $name $from $to $logic $slack]
+  puts $fh [format "%-17s %-18s %-18s collar delay %8s ps  slack %s ps" $name $from $to $logic $slack]
 }
 close $fh
