@@ -227,12 +227,17 @@ Timing
 ------
 
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
-at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
-engine clock and leave the collar 30% of the cycle for its functional path.
-Before layout the design holds 153,731 cells and 37,714 registers, and every
-path meets the clock, with the wires of the synthesis report, which leaves
-high fan-out nets unbuffered. The worst setup slack is +20.3 ps on
-``clk_i``, +166.7 ps on the port-to-port paths and +5.8 ns on ``tck_i``.
+at 480 MHz (``make synth``). Synthesis and layout read one SDC
+(``syn/cmb.sdc``). Its port delays refer to a virtual copy of the engine
+clock, start from the figures of the flow's macros and leave the collar 30%
+of the cycle for its functional path, as the next subsection derives. Before
+layout the design holds 152,867 cells and 37,714 registers, and every path
+meets the clock with the wires of the synthesis report, which leaves high
+fan-out nets unbuffered. The worst setup slack is +68.0 ps on ``clk_i``,
++74.3 ps on the port-to-port paths and +5.7 ns on ``tck_i``. The estimate
+of the layout that synthesis builds for (wires, clock tree and port buffers)
+meets the clock with no time to spare, because spare time is traded for
+area.
 
 .. table::
 
@@ -240,30 +245,44 @@ high fan-out nets unbuffered. The worst setup slack is +20.3 ps on
    unit                 worst path ending in the unit                       ending in  starting in
                                                                             (ps)       (ps)
    ==================== =================================================== ========== ==========
-   access and registers ``u_regs.apb_req_q`` to ``u_regs.repair_fresh_q``   20.3       20.3
-                        (write rules of a ``REPAIR`` write)
-   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       244.5      170.6
-   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  359.6      285.6
-   analyzer             ``u_bira.mask_q`` to the lane binding               377.1      377.1
-   collars              compare mask to the fail record                     499.3      287.7
-   transparent tester   ``u_transparent.macro_q`` to the pass counts        635.9      298.5
-   March engine         element register to the row counter                 672.5      360.2
-   fault response       verdict register to ``mce_o``                       1613.0     409.8
+   access and registers ``u_regs.apb_req_q`` to the register write enables  68.0       68.0
+                        (bit count of a ``MASK`` write)
+   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       190.6      490.6
+   collars              ``eng_hist_we_i`` to the spare-row write stage      263.4      143.4
+   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  291.4      291.4
+   analyzer             ``u_bira.mask_q`` to the lane binding               391.0      391.0
+   transparent tester   ``u_transparent.macro_q`` to the pass counts        638.0      638.0
+   March engine         state register to the next element                 688.9      671.9
+   fault response       hit register to the machine-check flag              1606.5     743.1
    ==================== =================================================== ========== ==========
+
+The collar delay of a functional path is its arrival at the output port
+less its input delay, and the collar is given 625 ps. The history write
+enable selects every bit of the macro's write data, so in the synthesis
+report it drives over a hundred loads without a buffer. The engine's read-data budget leaves a register in a
+collar 993 ps to reach ``eng_*_rdata_o``. The spare-row select of a
+hash-head collar (``use_spare_q``) drives 65 loads there without a buffer
+and has 143.4 ps of slack, the least of any path that starts in a collar.
 
 .. table::
 
-   ============================== ============ ========
-   functional path                collar delay slack
-   ============================== ============ ========
-   history read and write address 40.4 ps      584.5 ps
-   history write data             117.7 ps     507.2 ps
-   history read data              211.7 ps     413.2 ps
-   hash-head write data           104.7 ps     520.2 ps
-   hash-head read data            182.9 ps     442.0 ps
-   Huffman write data             153.7 ps     471.2 ps
-   Huffman read data              183.5 ps     441.4 ps
-   ============================== ============ ========
+   ================================== ============ ========
+   functional path                    collar delay slack
+   ================================== ============ ========
+   history read enable                215.1 ps     409.8 ps
+   history write enable               550.6 ps     74.3 ps
+   history read and write address     40.4 ps      584.5 ps
+   history write data                 102.7 ps     522.2 ps
+   history read data                  210.0 ps     414.9 ps
+   hash-head select and write enable  75.6 ps      549.3 ps
+   hash-head address                  40.4 ps      584.5 ps
+   hash-head write data               109.5 ps     515.4 ps
+   hash-head read data                190.1 ps     434.8 ps
+   Huffman select and write enable    138.3 ps     486.6 ps
+   Huffman address                    38.7 ps      586.2 ps
+   Huffman write data                 58.1 ps      566.8 ps
+   Huffman read data                  182.7 ps     442.2 ps
+   ================================== ============ ========
 
 Several paths were pipelined or restructured after synthesis runs. The APB
 request is registered in the setup phase and decoded there into block and
@@ -299,7 +318,7 @@ The flow's one two-port macro, the register file, has the same figures.
 
 The Liberty files of both macros give one typical corner and the same
 figures on every pin: 218 ps from clock to read data, and 50 ps of setup
-and of hold on address, data and enables. The layout SDC starts its macro
+and of hold on address, data and enables. The SDC starts its macro
 budgets from these figures and allows 150 ps for the wiring between a
 collar and its macro and the skew between their clocks. The earliest read
 data is taken at half the access time because the macros have no fast
@@ -322,7 +341,7 @@ Layout
 
 The full design is past the 40,000 cells above which the specification takes
 the layout at reduced sizes or unit by unit. Two designs are laid out with
-one configuration and one SDC (``syn/config.mk``, ``syn/layout.sdc``), the
+one configuration and the block's SDC (``syn/config.mk``, ``syn/cmb.sdc``), the
 design being picked by ``DESIGNS``:
 
 * ``cmb_top_small``, the whole controller at the small configuration.
