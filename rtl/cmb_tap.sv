@@ -126,7 +126,11 @@ module cmb_tap #(
       tdo_q <= 1'b0;
       tdo_oe_q <= 1'b0;
     end else begin
-      tdo_q <= (state_q == SHIFT_IR) ? ir_shift_q[0] : dr_out;
+      // Held low outside the shift states, where it is not read, so that it leaves
+      // the reset known although the idcode and bypass registers have no reset.
+      if (state_q == SHIFT_IR) tdo_q <= ir_shift_q[0];
+      else if (state_q == SHIFT_DR) tdo_q <= dr_out;
+      else tdo_q <= 1'b0;
       tdo_oe_q <= (state_q == SHIFT_IR) || (state_q == SHIFT_DR);
     end
   end
