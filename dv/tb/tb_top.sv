@@ -125,9 +125,14 @@ module tb_top;
   logic [NF-1:0][FW:0] mem_huff_wdata;
   logic [NF-1:0][FW:0] mem_huff_rdata;
 
-  cmb_top #(
-      .CFG(CFG)
-  ) dut (
+  // The netlist keeps the small top's ports and none of its internal names.
+`ifdef CMB_NETLIST
+  `define CMB_DUT cmb_top_small
+`else
+  `define CMB_DUT cmb_top #(.CFG(CFG))
+`endif
+
+  `CMB_DUT dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tck_i(tck),
@@ -368,6 +373,14 @@ module tb_top;
   end \
   always @(negedge traffic_hold[INDEX]) u_eng.clear_shadow();
 
+`ifdef CMB_NETLIST
+  `define CMB_SPARE_FORCE(INDEX, PW, PATH) \
+  always @(macro_event) begin \
+    if (macro_sel == (INDEX) && macro_op inside {OP_FORCE0, OP_FORCE1, OP_RELEASE}) begin \
+      fail("spare rows cannot be forced in the netlist"); \
+    end \
+  end
+`else
   `define CMB_SPARE_FORCE(INDEX, PW, PATH) \
   for (genvar k = 0; k < 2; k++) begin : g_row \
     for (genvar b = 0; b < (PW); b++) begin : g_bit \
@@ -380,6 +393,7 @@ module tb_top;
       end \
     end \
   end
+`endif
 
   // history macros
   for (genvar i = 0; i < NH; i++) begin : g_hist
