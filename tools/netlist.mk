@@ -1,0 +1,73 @@
+include tools/flow.mk
+
+BUILD        ?= build/netlist
+PYTHON       ?= python3
+NETLIST_TOP  := cmb_top_small
+NETLIST_TEST ?= netlist_repair
+NETLIST_SDC  ?= syn/cmb_top.sdc
+LIB_DIR      ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SLOW_LIBS     = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+# the sequential cells are the kit's tables, which start unknown
+CELL_MODELS   = $(CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
+                $(CELL_DIR)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+                $(CELL_DIR)/asap7sc7p5t_OA_RVT_TT_201020.v \
+                $(CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+                $(CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
+                $(CELL_DIR)/empty.v
+NETLIST      ?= $(BUILD)/$(NETLIST_TOP).v
+
+# equivalence of a routed netlist, called by the layout: DESIGN_TOP, DESIGN_FILES, DESIGN_CLOCKS, ROUTED
+EQUIV_BUILD  ?= $(BUILD)/equiv/$(DESIGN_TOP)
+
+.PHONY: netlist netlist_synth netlist_test netlist_reset netlist_equiv equiv_routed
+
+netlist: netlist_equiv netlist_test netlist_reset
+
+netlist_synth: $(BUILD)/$(NETLIST_TOP).v
+
+$(BUILD)/$(NETLIST_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
+	@test -n "$(FLOW_HOME)" || (echo "netlist: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
+	mkdir -p $(BUILD)
+	$(SYNTH) --top $(NETLIST_TOP) $(addprefix --lib ,$(SLOW_LIBS)) \
+	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+	  --sdc $(NETLIST_SDC) --same-polarity --threads 2 --stages $(BUILD)/stages \
+	  -o $@.tmp -F rtl/$(NETLIST_TOP).f > $(BUILD)/synth.log 2>&1 || (tail -20 $(BUILD)/synth.log; exit 1)
+	mv $@.tmp $@
+	@grep -E '\[FLOW-040\]' $(BUILD)/synth.log
+
+$(BUILD)/cells.f: $(NETLIST)
+	@for file in $(NETLIST) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: $$file is missing"; exit 1; }; done
+	printf '%s\n' $(abspath $(NETLIST)) $(CELL_MODELS) > $@
+
+netlist_test: $(BUILD)/cells.f
+	$(PYTHON) dv/run_tests.py $(NETLIST_TEST) --sim sim --filelist dv/tb/tb_top_netlist.f \
+	  --sim-cmd '$(SIM) sim -f {filelist} -f $(BUILD)/cells.f -nospecify --top {top} --seed {seed}' \
+	  --build $(BUILD)/test --jobs 1
+
+# reset from X: once with every input held, once with blank fuse words answered so that POST runs
+RESET_RUN = $(SIM) sim -f dv/tb/tb_reset_x.f -f $(BUILD)/cells.f -nospecify --top tb_reset_x \
+  --seed 1 $(2) > $(BUILD)/reset_x_$(1).log 2>&1; code=$$?; \
+  echo "reset from X, fuses $(1): exit $$code"; \
+  grep -E '^(ERROR|TEST|[0-9]+ samples)' $(BUILD)/reset_x_$(1).log | head -30; \
+  test $$code -eq 0 && grep -q '^TEST reset_x PASS$$' $(BUILD)/reset_x_$(1).log
+
+netlist_reset: $(BUILD)/cells.f
+	@$(call RESET_RUN,held,); held=$$?; \
+	$(call RESET_RUN,answered,+fuse_answer); test $$held -eq 0 -a $$? -eq 0
+
+# the synthesized netlist against the RTL, with the stages of its own run as hints
+netlist_equiv: $(BUILD)/$(NETLIST_TOP).v
+	bash tools/equiv_netlist.sh $(NETLIST_TOP) rtl/$(NETLIST_TOP).f $< $(BUILD)/equiv_synth \
+	  clk_i,tck_i $(BUILD)/stages
+
+equiv_routed:
+	@test -n "$(DESIGN_TOP)" -a -n "$(DESIGN_FILES)" -a -n "$(ROUTED)" || \
+	  (echo "equiv_routed: set DESIGN_TOP, DESIGN_FILES and ROUTED"; exit 1)
+	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) \
+	  $(or $(DESIGN_CLOCKS),clk_i)
