@@ -11,7 +11,7 @@ JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
 
-.PHONY: all lint test elab synth formal model mutants coverage ci clean
+.PHONY: all lint test elab synth netlist formal model mutants coverage ci clean
 
 all: lint test elab
 
@@ -32,6 +32,10 @@ elab:
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
+
+# synthesized small top: equivalence, one top-level test and the reset from X (outside CI)
+netlist:
+	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
 
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
