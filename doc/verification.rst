@@ -273,6 +273,11 @@ Tests
    ``reset_small``           reduced configuration, ``rst_ni`` during the fuse
                              load and each POST wave and during a run,
                              ``trst_ni`` during POST
+   ``netlist_repair``        reduced configuration, stuck rows in a history and
+                             a Huffman macro found by POST, analyzed,
+                             repaired and retested, engine data through the
+                             remaps and traffic around them; it reaches into
+                             no design hierarchy and also runs on the netlist
    ``tt_regs``               ``TT_CTRL``, ``TT_LO``, ``TT_HI``, ``TT_STATUS``
                              and ``TT_COUNT`` reset and read back, range
                              refusals, read-only and unmapped offsets, no sweep
@@ -737,6 +742,50 @@ mutant holds the same value whenever it is read. A proof of this with a
 shadow register in the bridge harness was run once and is not part of
 ``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
 the pointer can reach the macro count).
+
+Netlist checks
+--------------
+
+``make netlist`` checks the synthesized netlist of ``cmb_top_small``, outside
+CI. The small top is synthesized against the ASAP7 slow-corner RVT libraries
+with registers kept in their polarity, and the netlist is proved equal to the
+RTL by the equivalence checker. The netlist then runs in the simulator of
+record with the kit's Verilog cell models and without specify blocks, so its
+registers start unknown.
+
+.. table::
+
+   ==================== ========================================================
+   check                pass condition
+   ==================== ========================================================
+   equivalence          the checker's verdict is equivalent and it exits 0; no
+                        answer or a time-out (1,800 s) fails
+   ``netlist_repair``   the top-level case passes on the netlist, with the
+                        testbench built with ``CMB_NETLIST``
+   reset from X         every control output is known in every cycle from the
+                        second clock edge of the reset to 4,000 cycles after
+                        its release
+   ==================== ========================================================
+
+Under ``CMB_NETLIST`` the top-level testbench instantiates ``cmb_top_small``
+and leaves out the spare-row forces, the only references into the design. A
+case that asks for a force fails. The cover points are not bound.
+
+``dv/tb/tb_reset_x.sv`` holds every input but the resets at a fixed value,
+runs ``clk_i`` and ``tck_i`` and pulses ``rst_ni`` and ``trst_ni`` together
+for 16 cycles. Before the reset it fails if ``mem_ready_o``, ``fuse_req_o``
+and ``pready_o`` are all known, which would mean the run did not start from
+X. It checks ``mem_ready_o``, ``stream_fence_o``, ``mce_o``,
+``job_retry_o``, ``irq_o``, ``qsc_req_o``, ``qsc_streams_o``,
+``qsc_tables_o``, ``fuse_req_o``, ``pready_o``, ``pslverr_o``,
+``prdata_o``, ``tdo_o``, ``tdo_oe_o`` and the chip selects and write
+enables of every macro. It runs twice: with the fuse box silent, and with
+``+fuse_answer``, which answers every fuse request with a blank word so that
+POST runs over the macros and ``mem_ready_o`` rises within the 4,000 cycles.
+
+The routed netlists of the layout are proved with the same equivalence
+script, called after the layout for ``cmb_top_small`` and for the history
+collar. Routed netlists are not simulated.
 
 Review cases
 ------------

@@ -86,6 +86,7 @@ make coverage  # top-level tests in Verilator with line, branch and cover-point 
 make formal    # SymbiYosys proofs
 make mutants   # the mutation table
 make synth     # full design at 480 MHz, ASAP7 slow corner (outside CI)
+make netlist   # synthesized cmb_top_small: equivalence, a top-level test, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
@@ -107,16 +108,19 @@ behind each step are bound in `tools/` (see `tools/README.rst`).
 | cells, registers | not set | 153,731 cells, 37,714 registers | `make synth` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 97.8% of lines (2,709 of 2,770), 96.7% of branches (932 of 964) | `make coverage` |
 | test plan cover points | all | 129 of 135 | `make coverage` |
+| synthesized `cmb_top_small` netlist (25,873 cells) equal to its RTL | proved | proved in 24 s | `make netlist` |
+| top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes | `make netlist` |
+| control outputs after a reset from X, that netlist | all known | all known in every cycle, fuse box silent and answered | `make netlist` |
 
 ## Known issues
 
 Not run:
 
-- Layout (`make pnr`), equivalence of a routed netlist, the top-level test
-  on the synthesized netlist and the reset check of the netlist from X. The
+- Layout (`make pnr`) and the equivalence of the routed netlists. The
   design (154,000 cells) is above the size at which the layout is to be taken
   at reduced sizes or unit by unit, and no layout configuration is in `syn/`
-  yet.
+  yet. The netlist checks of `make netlist` run on the synthesized netlist of
+  `cmb_top_small` only.
 
 Checks and limits:
 
