@@ -21,8 +21,11 @@ CELL_MODELS   = $(CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
                 $(CELL_DIR)/empty.v
 NETLIST      ?= $(BUILD)/$(NETLIST_TOP).v
 
-# equivalence of a routed netlist, called by the layout: DESIGN_TOP, DESIGN_FILES, DESIGN_CLOCKS, ROUTED
-EQUIV_BUILD  ?= $(BUILD)/equiv/$(DESIGN_TOP)
+# equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
+CLOCKS_cmb_top_small := clk_i,tck_i
+DESIGN_FILES  ?= rtl/$(DESIGN_TOP).f
+DESIGN_CLOCKS ?= $(or $(CLOCKS_$(DESIGN_TOP)),clk_i)
+EQUIV_BUILD   ?= $(BUILD)/equiv/$(DESIGN_TOP)
 
 .PHONY: netlist netlist_synth netlist_test netlist_reset netlist_equiv equiv_routed
 
@@ -67,7 +70,5 @@ netlist_equiv: $(BUILD)/$(NETLIST_TOP).v
 	  clk_i,tck_i $(BUILD)/stages
 
 equiv_routed:
-	@test -n "$(DESIGN_TOP)" -a -n "$(DESIGN_FILES)" -a -n "$(ROUTED)" || \
-	  (echo "equiv_routed: set DESIGN_TOP, DESIGN_FILES and ROUTED"; exit 1)
-	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) \
-	  $(or $(DESIGN_CLOCKS),clk_i)
+	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
+	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
