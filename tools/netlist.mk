@@ -46,6 +46,7 @@ $(BUILD)/$(NETLIST_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
 $(BUILD)/cells.f: $(NETLIST)
 	@for file in $(NETLIST) $(CELL_MODELS); do \
 	  test -f $$file || { echo "netlist: $$file is missing"; exit 1; }; done
+	mkdir -p $(BUILD)
 	printf '%s\n' $(abspath $(NETLIST)) $(CELL_MODELS) > $@
 
 netlist_test: $(BUILD)/cells.f
@@ -64,10 +65,10 @@ netlist_reset: $(BUILD)/cells.f
 	@$(call RESET_RUN,held,); held=$$?; \
 	$(call RESET_RUN,answered,+fuse_answer); test $$held -eq 0 -a $$? -eq 0
 
-# the synthesized netlist against the RTL, with the stages of its own run as hints
-netlist_equiv: $(BUILD)/$(NETLIST_TOP).v
-	bash tools/equiv_netlist.sh $(NETLIST_TOP) rtl/$(NETLIST_TOP).f $< $(BUILD)/equiv_synth \
-	  clk_i,tck_i $(BUILD)/stages
+# the synthesized netlist against the RTL, with the stages of the run here as hints
+netlist_equiv: $(NETLIST)
+	bash tools/equiv_netlist.sh $(NETLIST_TOP) rtl/$(NETLIST_TOP).f $(NETLIST) $(BUILD)/equiv_synth \
+	  clk_i,tck_i $(if $(filter $(BUILD)/$(NETLIST_TOP).v,$(NETLIST)),$(BUILD)/stages)
 
 equiv_routed:
 	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
