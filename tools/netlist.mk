@@ -3,7 +3,7 @@ include tools/flow.mk
 BUILD        ?= build/netlist
 PYTHON       ?= python3
 NETLIST_TOP  := cmb_top_small
-NETLIST_TEST ?= netlist_repair
+NETLIST_TESTS ?= netlist_repair reset_small tt_small
 NETLIST_SDC  ?= syn/cmb_top.sdc
 LIB_DIR      ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -50,9 +50,9 @@ $(BUILD)/cells.f: $(NETLIST)
 	printf '%s\n' $(abspath $(NETLIST)) $(CELL_MODELS) > $@
 
 netlist_test: $(BUILD)/cells.f
-	$(PYTHON) dv/run_tests.py $(NETLIST_TEST) --sim sim --filelist dv/tb/tb_top_netlist.f \
+	$(PYTHON) dv/run_tests.py $(NETLIST_TESTS) --sim sim --filelist dv/tb/tb_top_netlist.f \
 	  --sim-cmd '$(SIM) sim -f {filelist} -f $(BUILD)/cells.f -nospecify --top {top} --seed {seed}' \
-	  --build $(BUILD)/test --jobs 1
+	  --build $(BUILD)/test --jobs 2
 
 # reset from X: once with every input held, once with blank fuse words answered so that POST runs
 RESET_RUN = $(SIM) sim -f dv/tb/tb_reset_x.f -f $(BUILD)/cells.f -nospecify --top tb_reset_x \
