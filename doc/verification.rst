@@ -760,8 +760,9 @@ registers start unknown.
    ==================== ========================================================
    equivalence          the checker's verdict is equivalent and it exits 0; no
                         answer or a time-out (1,800 s) fails
-   ``netlist_repair``   the top-level case passes on the netlist, with the
-                        testbench built with ``CMB_NETLIST``
+   top-level cases      ``netlist_repair``, ``reset_small`` and ``tt_small``
+                        pass on the netlist, with the testbench built with
+                        ``CMB_NETLIST``
    reset from X         every control output is known in every cycle from the
                         second clock edge of the reset to 4,000 cycles after
                         its release

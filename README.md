@@ -86,7 +86,7 @@ make coverage  # top-level tests in Verilator with line, branch and cover-point 
 make formal    # SymbiYosys proofs
 make mutants   # the mutation table
 make synth     # full design at 480 MHz, ASAP7 slow corner (outside CI)
-make netlist   # synthesized cmb_top_small: equivalence, a top-level test, reset from X (outside CI)
+make netlist   # synthesized cmb_top_small: equivalence, the small top-level tests, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
@@ -109,7 +109,7 @@ behind each step are bound in `tools/` (see `tools/README.rst`).
 | line and branch coverage of the RTL by the top-level tests | 90% each | 97.8% of lines (2,709 of 2,770), 96.7% of branches (932 of 964) | `make coverage` |
 | test plan cover points | all | 129 of 135 | `make coverage` |
 | synthesized `cmb_top_small` netlist (25,873 cells) equal to its RTL | proved | proved in 24 s | `make netlist` |
-| top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes | `make netlist` |
+| top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, fuse box silent and answered | `make netlist` |
 
 ## Known issues
