@@ -784,9 +784,13 @@ enables of every macro. It runs twice: with the fuse box silent, and with
 ``+fuse_answer``, which answers every fuse request with a blank word so that
 POST runs over the macros and ``mem_ready_o`` rises within the 4,000 cycles.
 
-The routed netlists of the layout are proved with the same equivalence
-script, called after the layout for ``cmb_top_small`` and for the history
-collar. Routed netlists are not simulated.
+The routed netlists of the layout, ``cmb_top_small`` and the history collar
+``cmb_collar_hist``, are proved with the same script after the layout, each
+against the RTL of its own file list. The routed netlists of the first layout
+run were proved equal to the RTL they were built from, which predates the
+change that holds ``tdo_o`` low outside the shift states, in 31 s and 4 s.
+Against the current RTL the checker finds exactly that difference on
+``tdo_o``. Routed netlists are not simulated by a make target.
 
 Review cases
 ------------
