@@ -11,7 +11,7 @@ JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
 
-.PHONY: all lint test elab synth netlist formal model mutants coverage ci clean
+.PHONY: all lint test elab synth formal model mutants coverage ci clean
 
 all: lint test elab
 
@@ -33,10 +33,6 @@ elab:
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
 
-# synthesized small top: equivalence, one top-level test and the reset from X (outside CI)
-netlist:
-	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
-
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
 
@@ -48,6 +44,11 @@ mutants:
 
 coverage:
 	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
+
+# synthesized small top: equivalence, the small top-level tests and the reset from X (outside CI)
+.PHONY: netlist
+netlist:
+	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
 
 # The top-level Verilator runs are made once, by coverage, and the bridge
 # liveness proof (about 14 minutes) is left to make formal, to keep CI near
