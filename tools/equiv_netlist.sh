@@ -45,6 +45,7 @@ if ! gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/findings.txt
   echo "equiv: $top: reference not written"
   exit 1
 fi
+
 quoted() { sed "s/[^,]*/'&'/g; s/,/, /g" <<< "$1"; }
 {
   echo "input_paths:"
@@ -72,7 +73,8 @@ quoted() { sed "s/[^,]*/'&'/g; s/,/, /g" <<< "$1"; }
 cd "$work"
 start=$(date +%s)
 set +e
-eqcheck --config job.yaml > eqcheck.log 2>&1
+# a checker that overruns its own budget is stopped and fails
+timeout $((budget + 300)) eqcheck --config job.yaml > eqcheck.log 2>&1
 code=$?
 set -e
 took=$(($(date +%s) - start))
