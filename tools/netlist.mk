@@ -4,7 +4,7 @@ BUILD        ?= build/netlist
 PYTHON       ?= python3
 NETLIST_TOP  := cmb_top_small
 NETLIST_TESTS ?= netlist_repair reset_small tt_small
-NETLIST_SDC  ?= syn/cmb_top.sdc
+NETLIST_SDC  ?= $(firstword $(wildcard syn/cmb.sdc syn/cmb_top.sdc))
 LIB_DIR      ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 CELL_DIR     ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SLOW_LIBS     = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -35,6 +35,7 @@ netlist_synth: $(BUILD)/$(NETLIST_TOP).v
 
 $(BUILD)/$(NETLIST_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
 	@test -n "$(FLOW_HOME)" || (echo "netlist: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
+	@test -f "$(NETLIST_SDC)" || (echo "netlist: no block SDC in syn/"; exit 1)
 	mkdir -p $(BUILD)
 	$(SYNTH) --top $(NETLIST_TOP) $(addprefix --lib ,$(SLOW_LIBS)) \
 	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
