@@ -50,6 +50,11 @@ mutants:
 coverage:
 	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
 
+# synthesized small top: equivalence, the small top-level tests and the reset from X (outside CI)
+.PHONY: netlist
+netlist:
+	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
+
 # The top-level Verilator runs are made once, by coverage, and the bridge
 # liveness proof (about 14 minutes) is left to make formal, to keep CI near
 # half an hour.
