@@ -42,3 +42,5 @@ $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	  DESIGN_CONFIG=$(abspath syn/config.mk) DESIGN=$* WORK_HOME=$(call work,$*) \
 	  SYNTH_NETLIST_FILES=$(call netlist,$*) OPENROAD_EXE=$(shell command -v $(LAYOUT)) NUM_CORES=$(NUM_CORES) \
 	  > $(call work,$*)/flow.log 2>&1 || (tail -40 $(call work,$*)/flow.log; exit 1)
+	$(MAKE) -f tools/netlist.mk equiv_routed DESIGN_TOP=$* \
+	  ROUTED=$(call work,$*)/results/asap7/$*/base/6_final.v EQUIV_BUILD=$(call work,$*)/equiv
