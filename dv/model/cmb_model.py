@@ -941,6 +941,13 @@ class Model:
         self.event |= EV_ECC
         return True
 
+    def trigger_order(self, last, triggered):
+        """Triggered history macros in the order the sweep serves them: in rotation
+        from the one after the last served."""
+        nh = self.cfg.num_hist
+        ring = [(last + 1 + i) % nh for i in range(nh)]
+        return [m for m in ring if m in set(triggered)]
+
     # March runs
 
     def march(self, macros, elems, phys, lo, hi, cmp_mask, stop, skip, automatic):

@@ -256,6 +256,15 @@ class Test:
         self.emit("eccwait")
         return hits
 
+    def ecc_ce_together(self, macros, count, gap=3):
+        """count correctable events on each macro, in the same cycles; returns the
+        macros whose trigger they set."""
+        hits = [m for m in macros
+                if sum(int(self.model.ecc_event(m)) for _ in range(count))]
+        self.emit("ecemask", sum(1 << m for m in macros), count, gap)
+        self.emit("eccwait")
+        return hits
+
     def window(self, streams, tables, deadline=None):
         """A slice or table test the block makes on its own: the model runs it, and
         the test waits out its bound."""

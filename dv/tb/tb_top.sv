@@ -298,6 +298,12 @@ module tb_top;
 
   always @(negedge rst_n) reset_count++;
 
+  // an APB write timed to the fall of the quiesce request, run beside the commands
+  bit timed_write_busy;
+
+  // which of two expected request orders each check saw
+  int unsigned order_seen[$];
+
   // first and last macro access of each macro before mem_ready_o
   longint first_access[NM];
   longint last_access[NM];
@@ -1299,6 +1305,132 @@ module tb_top;
     end
   endtask
 
+  // Waits for the request to be up and then to fall, and writes offset cycles
+  // after the edge at which it was first seen low.
+  task automatic timed_write(int unsigned offset, logic [11:0] addr, logic [31:0] data,
+                             bit expected_err);
+    timed_write_busy = 1'b1;
+    fork
+      begin
+        while (qsc_req !== 1'b1) @(posedge clk);
+        while (qsc_req !== 1'b0) @(posedge clk);
+        repeat (offset) @(posedge clk);
+        apb_write(addr, data, 4'hf, expected_err);
+        $display("%0t ps: write of %h %0d cycles after the request fell", $time, addr, offset);
+        timed_write_busy = 1'b0;
+      end
+    join_none
+    #1;
+  endtask
+
+  // the first requests against two expected orders, each {tables, streams}
+  task automatic qsc_either();
+    logic [NSTREAM:0] first[$];
+    logic [NSTREAM:0] second[$];
+    bit first_ok;
+    bit second_ok;
+    if (!read_args(1)) return;
+    for (int n = 0, total = 2 * int'(arg[0]); n < total; n++) begin
+      if ($fscanf(fd, "%h", arg[1]) != 1) begin
+        fail("qsceither: stimulus ends early");
+        return;
+      end
+      if (n < total / 2) first.push_back(arg[1][NSTREAM:0]);
+      else second.push_back(arg[1][NSTREAM:0]);
+    end
+    first_ok  = u_jobs.requests() >= first.size();
+    second_ok = first_ok;
+    foreach (first[n]) begin
+      if (u_jobs.request_at(n) !== first[n]) first_ok = 1'b0;
+      if (u_jobs.request_at(n) !== second[n]) second_ok = 1'b0;
+    end
+    if (first_ok) order_seen.push_back(0);
+    else if (second_ok) order_seen.push_back(1);
+    else fail($sformatf("the first %0d quiesce requests in neither expected order", first.size()));
+  endtask
+
+  // the orders seen so far switch once, from the first to the second
+  task automatic qsc_switch();
+    string text;
+    int unsigned switches;
+    text = "";
+    switches = 0;
+    foreach (order_seen[n]) begin
+      text = {text, $sformatf(" %0d", order_seen[n])};
+      if (n > 0 && order_seen[n] != order_seen[n-1]) switches++;
+    end
+    $display("request orders seen:%s", text);
+    if (order_seen.size() == 0 || order_seen[0] != 0 || switches != 1) begin
+      fail($sformatf("request orders%s do not switch once from the first to the second", text));
+    end
+    order_seen.delete();
+  endtask
+
+  // Macros under transparent test in turn, from the first expected one on. A
+  // macro counts once TT_STATUS shows it at two words from min_word on, so a word
+  // begun before a move to a target, or a status read while the tester changes
+  // macro, is not taken for a pass.
+  task automatic tt_order(int unsigned min_word, longint limit, int unsigned count);
+    logic [31:0] data;
+    int unsigned expected[$];
+    int unsigned seen[$];
+    int unsigned last_word[$];
+    int candidate;
+    int candidate_word;
+    longint start;
+    string text;
+    bit err;
+    for (int unsigned n = 0; n < count; n++) begin
+      if ($fscanf(fd, "%h", arg[0]) != 1) begin
+        fail("ttorder: stimulus ends early");
+        return;
+      end
+      expected.push_back(int'(arg[0]));
+    end
+    start = cycle;
+    candidate = -1;
+    candidate_word = -1;
+    while (seen.size() < count && cycle - start <= limit) begin
+      apb_read(TT_STATUS, data, err);
+      if (!err && data[0] && data[26:16] >= 11'(min_word)) begin
+        if (int'(data[8:4]) != candidate) begin
+          candidate = int'(data[8:4]);
+          candidate_word = int'(data[26:16]);
+        end else if (int'(data[26:16]) != candidate_word &&
+                     ((seen.size() == 0 && candidate == int'(expected[0])) ||
+                      (seen.size() > 0 && candidate != int'(seen[$])))) begin
+          seen.push_back(candidate);
+          last_word.push_back(0);
+        end
+      end
+      if (!err && data[0] && seen.size() > 0 && int'(data[8:4]) == seen[$]) begin
+        last_word[$] = int'(data[26:16]);
+      end
+      @(posedge clk);
+    end
+    text = "";
+    foreach (seen[n]) text = {text, $sformatf(" %0d (to word %0d)", seen[n], last_word[n])};
+    $display("%0t ps: macros under transparent test:%s", $time, text);
+    foreach (expected[n]) begin
+      if (n >= seen.size()) begin
+        fail($sformatf(
+             "transparent test of macro %0d (place %0d) not seen within %0d cycles",
+             expected[n],
+             n,
+             limit
+             ));
+        return;
+      end
+      if (seen[n] != expected[n]) begin
+        fail($sformatf(
+             "macro %0d under transparent test in place %0d, expected %0d", seen[n], n, expected[n]
+             ));
+        return;
+      end
+    end
+    $display("%0t ps: transparent test order as expected after %0d cycles", $time, cycle - start);
+  endtask
+
   task automatic run_commands();
     string command;
     string text;
@@ -1525,6 +1657,17 @@ module tb_top;
         "qscfree": if (read_args(1)) qsc_free(longint'(arg[0]));
         "ece": if (read_args(3)) u_ecc.correctable(int'(arg[0]), int'(arg[1]), int'(arg[2]));
         "eue": if (read_args(1)) u_ecc.uncorrectable(int'(arg[0]));
+        "ecemask":
+        if (read_args(3)) begin
+          for (int m = 0; m < int'(NM); m++) begin
+            if (arg[0][m]) u_ecc.correctable(m, int'(arg[1]), int'(arg[2]));
+          end
+        end
+        "wrqsc": if (read_args(4)) timed_write(int'(arg[0]), arg[1][11:0], arg[2][31:0], arg[3][0]);
+        "wrqscwait": while (timed_write_busy) @(posedge clk);
+        "qsceither": qsc_either();
+        "qscswitch": qsc_switch();
+        "ttorder": if (read_args(3)) tt_order(int'(arg[0]), longint'(arg[1]), int'(arg[2]));
         "eccwait": while (u_ecc.busy()) @(posedge clk);
         "irq":
         if (read_args(1)) begin
@@ -1577,6 +1720,7 @@ module tb_top;
     background_on = 1'b0;
     background_busy = 1'b0;
     reset_count = 0;
+    timed_write_busy = 1'b0;
     retry_last = '0;
     fault_x_seen = 1'b0;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
