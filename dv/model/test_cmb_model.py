@@ -312,6 +312,28 @@ def test_unrepairable_with_both_spare_rows_bad():
     assert model.retry_pulses == [0] * 8
 
 
+def test_spare_column_defect_takes_a_spare_row():
+    model = repair_model()
+    macro = model.macros[20]
+    for row in (2, 77, 400):
+        macro.add_stuck(row, 9, 1)
+    # the spare column cell of row 50 is stuck, found by the column test
+    macro.add_stuck(50, macro.width, 1)
+    model.boot()
+    state = macro.repair
+    assert (state.col_valid, state.col) == (1, 9)
+    assert (state.row0_valid, state.row0, state.row1_valid) == (1, 50, 0)
+    assert model.defects[20].col_bad == [1, 0] and model.defects[20].col_row[0] == 50
+    assert not model.fence
+
+
+def test_trigger_order_from_last_served():
+    model = released_model()
+    assert model.trigger_order(10, (2, 7, 14)) == [14, 2, 7]
+    assert model.trigger_order(15, (3, 0)) == [0, 3]
+    assert model.trigger_order(4, (4, 9)) == [9, 4]
+
+
 def test_pending_lines_seed_the_lane():
     model = released_model()
     model.pending_repair[6] = (1 << 31 | 40 << 20)
