@@ -1431,6 +1431,38 @@ module tb_top;
     $display("%0t ps: transparent test order as expected after %0d cycles", $time, cycle - start);
   endtask
 
+  // A macro newly shown under transparent test starts its pass at TT_LO, so a
+  // read taken a few cycles after the move shows at most the word after it.
+  task automatic tt_moves(longint limit, int unsigned lo);
+    logic [31:0] data;
+    logic [31:0] last;
+    int unsigned moves;
+    longint start;
+    bit err;
+    last  = '0;
+    moves = 0;
+    start = cycle;
+    while (cycle - start <= limit) begin
+      apb_read(TT_STATUS, data, err);
+      if (!err && data[0] && last[0] && data[8:4] != last[8:4]) begin
+        moves++;
+        if (data[26:16] > 11'(lo + 1)) begin
+          fail($sformatf(
+               "TT_STATUS %h after %h: macro %0d shown at word %0d, its pass starts at %0d",
+               data,
+               last,
+               data[8:4],
+               data[26:16],
+               lo
+               ));
+        end
+      end
+      if (!err) last = data;
+      @(posedge clk);
+    end
+    $display("%0t ps: %0d moves of the transparent tester seen", $time, moves);
+  endtask
+
   task automatic run_commands();
     string command;
     string text;
@@ -1668,6 +1700,7 @@ module tb_top;
         "qsceither": qsc_either();
         "qscswitch": qsc_switch();
         "ttorder": if (read_args(3)) tt_order(int'(arg[0]), longint'(arg[1]), int'(arg[2]));
+        "ttmoves": if (read_args(2)) tt_moves(longint'(arg[0]), int'(arg[1]));
         "eccwait": while (u_ecc.busy()) @(posedge clk);
         "irq":
         if (read_args(1)) begin
