@@ -257,6 +257,11 @@ module cmb_cover
     c02_hidden_by_column_entry :
     cover property (@(posedge clk) done_clean && tb_top.dut.remap[m].col_valid);
 
+    // 17: the spare column test of the repair flow, an automatic physical run
+    c17_spare_column_defect_found :
+    cover property (@(posedge clk) fail_now && run_phys && !run_software &&
+                    tb_top.dut.rec[m].col == WIDTH && 32'(tb_top.dut.rec[m].row) < DEPTH);
+
     // 14: verdicts
     c14_clean :
     cover property (@(posedge clk) tb_top.dut.ana[m].verdict == VERDICT_CLEAN &&
@@ -686,6 +691,25 @@ module cmb_cover
   cover property (@(posedge clk) rst_fell && $past(tb_top.dut.fence != '0));
   c16_fence_restored_before_release :
   cover property (@(posedge clk) tb_top.dut.regs_sw.fence_set_we && tb_top.dut.wait_release);
+
+  // 17: requests that meet
+  logic apb_start;
+  logic ack_prev = 1'b0;
+  int unsigned since_ack_fall = 1000;
+
+  assign apb_start = apb_done && !tb_top.pslverr && tb_top.pwrite &&
+      tb_top.paddr[11:2] == 10'(REG_CTRL) && tb_top.pwdata[0];
+
+  always @(posedge clk) begin
+    ack_prev <= tb_top.qsc_ack;
+    if (!tb_top.qsc_ack && ack_prev) since_ack_fall <= 0;
+    else if (since_ack_fall < 1000) since_ack_fall <= since_ack_fall + 1;
+  end
+
+  c17_start_as_handshake_frees :
+  cover property (@(posedge clk) apb_start && tb_top.mem_ready && since_ack_fall <= 2);
+  c17_history_ecc_together :
+  cover property (@(posedge clk) $countones(tb_top.ecc_ce[NH-1:0]) >= 3);
 
 endmodule
 
