@@ -409,6 +409,55 @@ Tests
    ``slice_rotation``        the order of slice requests over the tables and
                              the streams with two streams live, a rewrite of
                              ``SLICE_PERIOD`` restarting the timer, period 0
+   ``qsc_start_free``        a START written at each of eight cycle offsets
+                             from the fall of the request of a run's window
+                             while a slice is due: the waiting run goes first
+                             up to one offset and the slice from it on, with a
+                             single switch, and every run ends as the model
+                             gives
+   ``slice_table_due``       a table test by ``ecc_ue_i`` and the slice timer
+                             falling due at ten offsets around one another
+                             while the handshake is busy: the table test goes
+                             before the slice of a stream without moving the
+                             rotation, one window serves the tables' own slice
+                             and the test
+   ``ecc_rotation``          a transparent pass by ``ecc_ue_i`` on macro 10,
+                             then correctable events that bring macros 2, 7
+                             and 14 to the threshold in one cycle: the passes
+                             follow in rotation from macro 11 (14, 2, 7) and
+                             the sweep goes on with macro 8, the counts clear
+   ``repair_spare_column``   a must-repair column on a history macro whose
+                             spare column has a stuck cell in row 700: the
+                             column test records it, the re-analysis adds
+                             spare row 0 for that row, the spare rows are
+                             tested, then apply and retest, the engine served
+                             by both; the same on a hash-head macro with the
+                             stuck cell in a row a fuse entry already serves,
+                             where the proposal stays as it was
+   ``repair_spares_bad``     a must-repair column with the spare column bad
+                             in one row and both spare rows bad: on a history
+                             macro whose spare row 1 is bad only in the
+                             replaced column, the entry moves to spare row 1
+                             after the second re-analysis; on a Huffman macro
+                             the second re-analysis is unrepairable and every
+                             stream and the tables are fenced, with ``mce_o``,
+                             the ``job_retry_o`` pulses and ``irq_o``
+   ``tap_refuse``            over the TAP: a program write and a START during
+                             POST, ``REPAIR`` writes with an entry the fuse
+                             load would drop, during a run and after RELEASE,
+                             a START, program and ``MASK`` write during a run,
+                             ``TT_LO`` above ``TT_HI`` and ``TT_HI`` below
+                             ``TT_LO``, and the same writes taken when allowed
+   ``status_at_fail_end``    80 failing physical runs with TCK at ten clock
+                             periods and the first status capture of each run
+                             stepped in single clock cycles across its end,
+                             RUN_DONE never seen without RUN_FAIL
+   ``tt_unused_column``      exact passes over a history macro with stuck
+                             cells in physical bit ``W`` and no column entry,
+                             and over one with stuck cells in the column its
+                             column entry replaces: no check fails, the
+                             engine reads its data, a logical run is clean
+                             and a physical run finds the cells
    ========================= ===================================================
 
 The fault maps of ``bira_post`` are:
@@ -490,7 +539,10 @@ The following must be seen in a passing suite:
   table fence, ``MCE`` cleared with the fence kept;
 * a fence arriving while the transparent tester is on a macro of the stream,
   fenced macros passed over by the sweep, engine traffic on fenced and
-  unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE.
+  unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE;
+* a START accepted within two cycles of the fall of the quiesce
+  acknowledge, correctable events on three history macros in one cycle, and
+  a fail of the repair flow's spare column test in a macro row.
 
 Running
 -------
