@@ -458,6 +458,10 @@ Tests
                              column entry replaces: no check fails, the
                              engine reads its data, a logical run is clean
                              and a physical run finds the cells
+   ``tt_status_move``        ``TT_STATUS`` read every few cycles over sweep
+                             moves and moves to triggered macros: a macro
+                             newly under test is shown at the first or second
+                             word of its pass
    ========================= ===================================================
 
 The fault maps of ``bira_post`` are:
