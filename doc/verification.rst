@@ -420,7 +420,8 @@ Tests
                              while the handshake is busy: the table test goes
                              before the slice of a stream without moving the
                              rotation, one window serves the tables' own slice
-                             and the test
+                             and the test; the same at eight offsets with the
+                             handshake free, where the order switches once
    ``ecc_rotation``          a transparent pass by ``ecc_ue_i`` on macro 10,
                              then correctable events that bring macros 2, 7
                              and 14 to the threshold in one cycle: the passes

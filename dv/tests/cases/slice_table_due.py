@@ -36,4 +36,24 @@ def build(t):
         t.qsc_log(expected)
         t.qsc_requests(len(expected), len(expected))
         t.check_regs([cm.ECC_CNT0 + 4 * table, cm.EVENT])
+
+    # With the handshake free, the first to fall due is requested at once, so as
+    # the event moves across the expiry the table test goes from first to second,
+    # exactly once.
+    for stream, offset in enumerate(range(-6, 2)):
+        due = (1 << stream, False)
+        t.qsc_clear()
+        t.write(cm.SLICE_PERIOD, PERIOD)
+        t.idle(PERIOD + offset)
+        t.ecc_ue(table)
+        t.idle(10)
+        t.write(cm.SLICE_PERIOD, 0)
+        t.window(0, True)
+        t.window(*due)
+        t.idle(200)
+        tables = (0, True)
+        t.emit("qsceither", 2, *[streams | int(tables_bit) << 8 for streams, tables_bit in
+                                 (tables, due, due, tables)])
+        t.qsc_requests(2, 2)
+    t.emit("qscswitch")
     t.check_analysis(range(16, 24), notes=False)
