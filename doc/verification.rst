@@ -438,8 +438,8 @@ Tests
    ``repair_spares_bad``     a must-repair column with the spare column bad
                              in one row and both spare rows bad: on a history
                              macro whose spare row 1 is bad only in the
-                             replaced column, the entry moves to spare row 1
-                             after the second re-analysis; on a Huffman macro
+                             replaced column, the second re-analysis puts the
+                             row on spare row 1 instead of 0; on a Huffman macro
                              the second re-analysis is unrepairable and every
                              stream and the tables are fenced, with ``mce_o``,
                              the ``job_retry_o`` pulses and ``irq_o``
