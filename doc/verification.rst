@@ -434,7 +434,10 @@ Tests
                              tested, then apply and retest, the engine served
                              by both; the same on a hash-head macro with the
                              stuck cell in a row a fuse entry already serves,
-                             where the proposal stays as it was
+                             where the proposal stays as it was; two stuck
+                             spare column cells on a Huffman macro taking
+                             both spare rows, and three on a history macro,
+                             which is unrepairable and fences its stream
    ``repair_spares_bad``     a must-repair column with the spare column bad
                              in one row and both spare rows bad: on a history
                              macro whose spare row 1 is bad only in the

@@ -3,9 +3,10 @@ from cmb_model import Repair
 
 
 def build(t):
-    hist, hash_ = 4, 17
+    hist, hash_, huff, many = 4, 17, 23, 12
     hist_width = t.cfg.hist_width
     hash_width = t.cfg.hash_width
+    huff_width = t.cfg.huff_width
 
     # column 17 of macro 4 fails in three rows, so the repair needs the spare
     # column, whose cell in row 700 is stuck
@@ -19,6 +20,16 @@ def build(t):
     for row in (5, 6, 900):
         t.stuck(hash_, row, 40, 0)
     t.stuck(hash_, 300, hash_width, 1)
+
+    # two stuck spare column cells on a Huffman macro, three on history macro 12
+    for row in (3, 4, 5):
+        t.stuck(huff, row, 11, 0)
+    t.stuck(huff, 100, huff_width, 1)
+    t.stuck(huff, 200, huff_width, 0)
+    for row in (600, 601, 602):
+        t.stuck(many, row, 33, 1)
+    for row in (7, 900, 1900):
+        t.stuck(many, row, hist_width, 1)
     t.start(post_en=0)
 
     # macro 4: the spare column test records row 700, the re-analysis covers it
@@ -49,7 +60,21 @@ def build(t):
         t.eng_write(hash_, row, data)
         t.eng_read(hash_, row)
 
-    # later runs over both macros are clean
-    t.run([hist, hash_], lo=0, hi=2047)
-    t.check_analysis([hist, hash_])
-    t.check_regs([cm.REPAIR0 + 4 * hist, cm.REPAIR0 + 4 * hash_])
+    # macro 23: both bad rows of the spare column take a spare row each
+    t.run([huff], lo=0, hi=511)
+    t.check_analysis([huff])
+    t.check_regs([cm.REPAIR0 + 4 * huff, cm.ORIGIN0 + 4 * huff])
+    t.fence_check()
+
+    # later runs over the repaired macros are clean
+    t.run([hist, hash_, huff], lo=0, hi=2047)
+    t.check_analysis([hist, hash_, huff])
+    t.check_regs([cm.REPAIR0 + 4 * hist, cm.REPAIR0 + 4 * hash_, cm.REPAIR0 + 4 * huff])
+
+    # macro 12: with three bad rows the spare column cannot be used, so the
+    # re-analysis is unrepairable and stream 6 is fenced
+    t.write(cm.EVENT, cm.EVENT_BITS)
+    t.run([many], lo=0, hi=2047)
+    t.check_analysis([many])
+    t.check_regs([cm.REPAIR0 + 4 * many, cm.ORIGIN0 + 4 * many, cm.EVENT])
+    t.fence_check()
