@@ -16,10 +16,10 @@ def build(t):
     t.window(0, True)
     t.qsc_log([(0, True)])
 
-    # A run on a Huffman macro holds the handshake while a slice falls due. A
+    # a run on a Huffman macro holds the handshake while a slice falls due, and a
     # second START is written at offsets around the cycle in which the handshake
-    # becomes free: before it, the waiting run goes first; from it on, the slice
-    # does and the run waits for the next window.
+    # becomes free. Written before that cycle the run goes first, and from it on
+    # the slice goes first and the run waits for the next window.
     t.configure([huff], lo=0, hi=7)
     t.qsc_drop_delay(DROP)
     for offset in range(cm.NUM_STREAMS):

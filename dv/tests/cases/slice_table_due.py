@@ -9,7 +9,7 @@ def build(t):
     t.live(cm.ALL_STREAMS)
     t.configure([opener], lo=0, hi=7)
 
-    # A software run keeps the handshake busy while the slice timer and an
+    # a software run keeps the handshake busy while the slice timer and an
     # uncorrectable event of a hash-head macro fall due, at offsets that put the
     # event on either side of the expiry. The table test goes first, and the
     # tables' own slice is served by the same window.
@@ -37,7 +37,7 @@ def build(t):
         t.qsc_requests(len(expected), len(expected))
         t.check_regs([cm.ECC_CNT0 + 4 * table, cm.EVENT])
 
-    # With the handshake free, the first to fall due is requested at once, so as
+    # with the handshake free, the first to fall due is requested at once, so as
     # the event moves across the expiry the table test goes from first to second,
     # exactly once.
     for stream, offset in enumerate(range(-6, 2)):
