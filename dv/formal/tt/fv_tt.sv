@@ -21,7 +21,8 @@ module fv_tt #(
     input logic                            tt_start_i,
     input logic                [   AW-1:0] tt_addr_i,
     input logic                [   AW-1:0] tt_last_i,
-    input logic                            tt_stop_i
+    input logic                            tt_stop_i,
+    input logic                [  WIDTH:0] other_rdata_i
 );
 
   import cmb_pkg::*;
@@ -129,14 +130,16 @@ module fv_tt #(
   assign tt_abort = u_collar.u_core.g_tt.u_tt.abort_q;
 
   // macro model
-  logic [WIDTH:0] rows[DEPTH];
+  // only the watched row is kept, and any other row reads as free data so that
+  // every content of the other rows is covered with little state
+  logic [WIDTH:0] watch_row_q;
 
   always_ff @(posedge clk_i) begin
     if (mem_rd.re) begin
-      mem_rdata <= rows[mem_rd.addr];
+      mem_rdata <= (mem_rd.addr == watch_row_i) ? watch_row_q : other_rdata_i;
     end
-    if (mem_wr.we) begin
-      rows[mem_wr.addr] <= mem_wr.data;
+    if (mem_wr.we && mem_wr.addr == watch_row_i) begin
+      watch_row_q <= mem_wr.data;
     end
   end
 
@@ -150,7 +153,7 @@ module fv_tt #(
 
   assign watch_read = eng_re_i && eng_raddr_i == watch_row_i;
   assign watch_write = eng_we_i && eng_waddr_i == watch_row_i;
-  assign watch_logical = to_logical(rows[watch_row_i]);
+  assign watch_logical = to_logical(watch_row_q);
   assign watch_window  = tt_word == watch_row_i && (tt_state == S_R2 || tt_state == S_W2) && !tt_abort;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,6 +190,41 @@ module fv_tt #(
       wr_busy_q <= eng_we_i ? ((wr_busy_q == 2'(K - 1)) ? wr_busy_q : wr_busy_q + 1'b1) : '0;
     end
   end
+
+  // induction invariants
+  logic           read_watch_q;
+  logic           write_watch_q;
+  logic [WIDTH:0] spare_now     [2];
+  logic           spare_match;
+  logic           rdata_match;
+  logic           w1_hold_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_watch_q  <= 1'b0;
+      write_watch_q <= 1'b0;
+    end else begin
+      read_watch_q  <= mem_rd.re && mem_rd.addr == watch_row_i;
+      write_watch_q <= mem_wr.we && mem_wr.addr == watch_row_i;
+    end
+  end
+
+  // a spare row write lands one cycle after the macro write
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      spare_now[k] = (u_collar.u_spare.pend_we_q && u_collar.u_spare.pend_sel_q == 1'(k)) ?
+          u_collar.u_spare.pend_data_q : u_collar.u_spare.rows_q[k];
+    end
+  end
+
+  assign spare_match = !shadow_valid
+      || ((!(remap_i.row0_valid && remap_i.row0 == FUSE_ROW_W'(watch_row_i))
+           || spare_now[0] == watch_row_q)
+          && (!(remap_i.row1_valid && remap_i.row1 == FUSE_ROW_W'(watch_row_i))
+              || spare_now[1] == watch_row_q));
+  assign rdata_match = !(shadow_valid && read_watch_q && !write_watch_q) || mem_rdata == watch_row_q;
+  assign w1_hold_match = !(shadow_valid && tt_word == watch_row_i && tt_state == S_W1 && !tt_abort)
+      || tt_hold == shadow_data;
 
 `ifdef FORMAL
   // expected read data
@@ -260,6 +298,9 @@ module fv_tt #(
       if (BOUND_MODE != 0) begin
         p_word_bound : assert (since_q <= 7'(BOUND));
       end
+      p_spare_match : assert (spare_match);
+      p_rdata_match : assert (rdata_match);
+      p_w1_hold_match : assert (w1_hold_match);
     end
   end
 
@@ -310,6 +351,15 @@ module fv_tt #(
   a_window_hold_is_last_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     shadow_valid && watch_window |-> tt_hold == shadow_data);
+
+  a_spare_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spare_match);
+
+  a_rdata_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rdata_match);
+
+  a_w1_hold_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w1_hold_match);
 
   if (BOUND_MODE != 0) begin : g_bound
     a_word_bound :

@@ -36,26 +36,28 @@ module tb_tt_formal;
     logic       [   AW-1:0] tt_addr;
     logic       [   AW-1:0] tt_last;
     logic                   tt_stop;
+    logic       [  WIDTH:0] other_rdata;
 
     fv_tt #(
         .CFG       (CFG),
         .BOUND_MODE(lane),
         .K         (K)
     ) u_fv (
-        .clk_i      (clk),
-        .rst_ni     (rst_n),
-        .transp_i   (transp),
-        .remap_i    (remap),
-        .watch_row_i(watch_row),
-        .eng_re_i   (eng_re),
-        .eng_raddr_i(eng_raddr),
-        .eng_we_i   (eng_we),
-        .eng_waddr_i(eng_waddr),
-        .eng_wdata_i(eng_wdata),
-        .tt_start_i (tt_start),
-        .tt_addr_i  (tt_addr),
-        .tt_last_i  (tt_last),
-        .tt_stop_i  (tt_stop)
+        .clk_i        (clk),
+        .rst_ni       (rst_n),
+        .transp_i     (transp),
+        .remap_i      (remap),
+        .watch_row_i  (watch_row),
+        .eng_re_i     (eng_re),
+        .eng_raddr_i  (eng_raddr),
+        .eng_we_i     (eng_we),
+        .eng_waddr_i  (eng_waddr),
+        .eng_wdata_i  (eng_wdata),
+        .tt_start_i   (tt_start),
+        .tt_addr_i    (tt_addr),
+        .tt_last_i    (tt_last),
+        .tt_stop_i    (tt_stop),
+        .other_rdata_i(other_rdata)
     );
 
     function automatic logic [AW-1:0] pick_row(logic [AW-1:0] word);
@@ -94,6 +96,7 @@ module tb_tt_formal;
       tt_addr   = '0;
       tt_last   = '0;
       tt_stop   = 1'b0;
+      other_rdata = '0;
     endtask
 
     initial begin
@@ -138,6 +141,7 @@ module tb_tt_formal;
           eng_we    = $urandom_range(99) < 50;
           eng_waddr = pick_row(u_fv.tt_word);
           eng_wdata = WIDTH'($urandom);
+          other_rdata = (WIDTH + 1)'($urandom);
           if (lane != 0) begin
             if (rd_busy == int'(K) - 1) eng_re = 1'b0;
             if (wr_busy == int'(K) - 1) eng_we = 1'b0;

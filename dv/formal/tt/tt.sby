@@ -7,17 +7,20 @@ cover_clean
 
 [options]
 safety: mode prove
+safety: depth 12
 bound_clean: mode prove
+bound_clean: depth 20
 bound_aborts: mode prove
+bound_aborts: depth 60
 cover: mode cover
 cover: depth 60
 cover_clean: mode cover
 cover_clean: depth 24
 
 [engines]
-safety: abc pdr
-bound_clean: abc pdr
-bound_aborts: abc pdr
+safety: smtbmc yices
+bound_clean: smtbmc yices
+bound_aborts: smtbmc yices
 cover: smtbmc bitwuzla
 cover_clean: smtbmc bitwuzla
 
