@@ -10,6 +10,7 @@ SLANG     ?= slang
 JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
+CI_JOBS   ?= $(shell nproc)
 
 .PHONY: all lint test elab synth formal model mutants coverage ci clean
 
@@ -45,16 +46,9 @@ mutants:
 coverage:
 	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
 
-# The top-level Verilator runs are made once, by coverage, and the bridge
-# liveness proof (about 14 minutes) is left to make formal, to keep CI near
-# half an hour.
+# the top-level Verilator runs are made once, by coverage
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test TEST_SKIP=top_verilator
-	$(MAKE) coverage
-	$(MAKE) formal FORMAL_SKIP=bridge/bridge:live
-	$(MAKE) mutants
+	$(PYTHON) dv/run_ci.py --make "$(MAKE)" --out $(BUILD) --jobs $(CI_JOBS)
 
 clean:
 	rm -rf $(BUILD)

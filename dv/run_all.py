@@ -29,17 +29,20 @@ def suites(args):
     sim_tb = args.sim_tb
     build = args.build
     vl = args.verilator
-    jobs = str(args.jobs)
+    # the suites start side by side and the top-level suite runs longest, so it
+    # takes every job and the short suites a quarter each
+    top_jobs = str(args.jobs)
+    jobs = str(max(1, args.jobs // 4))
     return [
         ("units sim", [sys.executable, "dv/run_units.py", "--sim", "sim", "--sim-cmd", sim_tb,
                        "--build", f"{build}/units", "--jobs", jobs]),
         ("top sim", [sys.executable, "dv/run_tests.py", "--sim", "sim", "--sim-cmd",
                      sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
-                     f"{build}/top_sim", "--jobs", jobs]),
+                     f"{build}/top_sim", "--jobs", top_jobs]),
         ("units verilator", [sys.executable, "dv/run_units.py", "--sim", "verilator",
                              "--verilator", vl, "--build", f"{build}/units", "--jobs", jobs]),
         ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
-                           "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", jobs]),
+                           "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", top_jobs]),
         ("jtag", [sys.executable, "dv/run_jtag.py", "--verilator", vl, "--build", f"{build}/jtag",
                   "--jobs", jobs]),
         ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb.split(" -f ")[0],
