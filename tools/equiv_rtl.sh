@@ -48,7 +48,8 @@ quoted() { sed "s/[^,]*/'&'/g" <<< "$1"; }
     echo "clock: [$(quoted "$clocks")]"
   fi
   echo "golden_x: free"
-  echo "budget_wall_s: 300"
+  # the budget is wall time, and the other CI lanes share the cores meanwhile
+  echo "budget_wall_s: ${EQUIV_BUDGET_S:-900}"
   # several clocks leave crossings unchecked, which a one-line fault inside one domain does not need
   if [[ $clocks == *,* ]]; then
     echo "control_rule: off"
