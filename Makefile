@@ -35,7 +35,7 @@ synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
 
 formal:
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) --skip $(FORMAL_SKIP)
 
 model:
 	dv/murphi/run.sh $(BUILD)/murphi

@@ -29,8 +29,9 @@ def suites(args):
     sim_tb = args.sim_tb
     build = args.build
     vl = args.verilator
-    # the suites start side by side and the top-level suite runs longest, so it
-    # takes every job and the short suites a quarter each
+    # the suites start side by side, and the top-level suite and the unit
+    # builds under Verilator run longest, so they take every job and the
+    # short suites a quarter each
     top_jobs = str(args.jobs)
     jobs = str(max(1, args.jobs // 4))
     return [
@@ -40,7 +41,8 @@ def suites(args):
                      sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
                      f"{build}/top_sim", "--jobs", top_jobs]),
         ("units verilator", [sys.executable, "dv/run_units.py", "--sim", "verilator",
-                             "--verilator", vl, "--build", f"{build}/units", "--jobs", jobs]),
+                             "--verilator", vl, "--build", f"{build}/units", "--jobs",
+                             top_jobs]),
         ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
                            "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", top_jobs]),
         ("jtag", [sys.executable, "dv/run_jtag.py", "--verilator", vl, "--build", f"{build}/jtag",

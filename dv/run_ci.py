@@ -16,7 +16,7 @@ CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
 STEPS = {
     "lint": ([], 0.0),
     "elab": ([], 0.0),
-    "test": (["TEST_SKIP=top_verilator"], 0.375),
+    "test": (["TEST_SKIP=top_verilator"], 0.5),
     "coverage": ([], 0.375),
     "formal": ([], 0.25),
     "mutants": ([], 0.125),

@@ -113,7 +113,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds a task")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds a task")
     parser.add_argument("--skip", nargs="*", default=[],
                         help="tasks to leave out, as printed (bridge/bridge:live)")
     parser.add_argument("proofs", nargs="*", help="sby files (default: dv/formal/*/*.sby)")

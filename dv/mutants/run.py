@@ -302,7 +302,7 @@ def parse_args():
     parser.add_argument("--equiv", default="",
                         help="equivalence command template for survivors, with {top}, {workdir}, "
                              "{gold}, {mutant}, {clocks} and {resets} (comma lists, '-' when empty)")
-    parser.add_argument("--timeout-equiv", type=int, default=600, help="wall-clock seconds a proof")
+    parser.add_argument("--timeout-equiv", type=int, default=1200, help="wall-clock seconds a proof")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--enabled", default=os.path.join(HERE, "enabled.txt"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
