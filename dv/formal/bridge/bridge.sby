@@ -11,8 +11,9 @@ cover: depth 60
 multiclock on
 
 [engines]
-safety: abc pdr
-live: abc pdr
+# -l turns off the anytime schedule of pdr, which gives up at growing time limits and starts again
+safety: abc pdr -l
+live: abc pdr -l
 cover: smtbmc yices
 
 [script]

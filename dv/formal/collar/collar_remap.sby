@@ -8,7 +8,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
+# -l turns off the anytime schedule of pdr, which gives up at growing time limits and starts again
+prove: abc pdr -l
 cover: smtbmc bitwuzla
 
 [script]
