@@ -17,8 +17,8 @@ STEPS = {
     "lint": ([], 0.0),
     "elab": ([], 0.0),
     "test": (["TEST_SKIP=top_verilator"], 0.5),
-    "coverage": ([], 0.375),
-    "formal": ([], 0.25),
+    "coverage": ([], 0.5),
+    "formal": ([], 0.125),
     "mutants": ([], 0.125),
 }
 
