@@ -637,50 +637,73 @@ runs it. A run takes about 25 s with a clean build.
 Proofs
 ------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal``. CI runs all of
-them except ``bridge:live``, which is left to ``make formal`` because of its
-run time.
-Each property is written once as an immediate assertion or a one-expression
-clocked assertion for the proof, and again as concurrent SVA that the
-simulators run. An undecided or timed-out proof counts as a failure.
+``make formal`` runs every SymbiYosys proof in ``dv/formal``, and CI runs all
+of them. Each property is written once as an immediate assertion or a
+one-expression clocked assertion for the proof, and again as concurrent SVA
+that the simulators run. An undecided proof, or one stopped by the time-out
+of an hour a task, counts as a failure.
+A proof by k-induction is unbounded. Its base case and induction step both run
+to the depth given.
 
 .. table::
 
-   ======================== ============================================== ================== ======
-   proof                    property                                       engine, depth      time
-   ======================== ============================================== ================== ======
-   ``collar_remap:prove``   8-word, 4-bit collar with remap entries that   abc pdr, unbounded 21 s
+   ======================== ============================================== ===================== ======
+   proof                    property                                       engine, depth         CPU
+   ======================== ============================================== ===================== ======
+   ``collar_remap:prove``   8-word, 4-bit collar with remap entries that   abc pdr, unbounded    57 s
                             follow the repair rules: every logical row is
                             served by one physical location, and a read
                             returns the last write of its logical row
-   ``collar_remap:cover``   rows served by spare 0 and 1, unmapped row     smtbmc, 12 steps   1 s
+   ``collar_remap:cover``   rows served by spare 0 and 1, unmapped row     smtbmc, 12 steps      1 s
                             with both entries valid, column shift
-   ``tt:safety``            8-word, 4-bit collar with the word engine and  abc pdr, unbounded 83 s
-                            free engine traffic: a read returns the last
+   ``tt:safety``            8-word, 4-bit collar with the word engine and  smtbmc, k-induction,  3 s
+                            free engine traffic: a read returns the last   k = 12
                             engine write, no engine write is lost
-   ``tt:bound_clean``       with one idle slot in every 3 cycles on each   abc pdr, unbounded 95 s
-                            port (k = 3), each word ends within 15 cycles
+   ``tt:bound_clean``       with one idle slot in every 3 cycles on each   smtbmc, k-induction,  7 s
+                            port (k = 3), each word ends within 15 cycles  k = 20
                             of the previous one when the engine does not
                             write the word under test
-   ``tt:bound_aborts``      the same with any engine traffic, aborts       abc pdr, unbounded 157 s
-                            included: within 54 cycles
-   ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24  15 s
-   ``tt:cover_clean``                                                      steps
-   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded 37 s
+   ``tt:bound_aborts``      the same with any engine traffic, aborts       smtbmc, k-induction,  47 s
+                            included: within 54 cycles                     k = 60
+   ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24     25 s,
+   ``tt:cover_clean``                                                      steps                 3 s
+   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    28 s
                             launch with its fields, at most once, the
                             response taken is its own, every crossing
                             word is stable while it is taken, and a
                             status snapshot keeps RUN_DONE and RUN_FAIL
                             of one cycle
-   ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded 833 s
-   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps   9 s
-   ======================== ============================================== ================== ======
+   ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded    461 s
+   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      11 s
+   ======================== ============================================== ===================== ======
+
+The CPU times were taken from runs on a shared 8-core machine with a load
+average of 6 to 30 from other work. The pdr proofs run without the anytime
+schedule of pdr (option ``-l``), which otherwise gives up at growing time
+limits and starts again.
+
+The transparent proofs keep one row of the macro, the watched row. A read of
+any other row returns free data, which covers every content that the other
+rows can hold. Three invariants are proved with the properties and make them
+inductive: a spare row that serves the watched row holds what the macro row
+holds (the spare's write lands a cycle later), a read of the watched row that
+is not written in the same cycle returns its content, and the holding register
+holds the last engine write from W1 on. The induction depth of
+``tt:bound_aborts`` is set above its bound of 54 cycles.
 
 The bridge proofs assume that each reset lasts at least three edges of both
 clocks with eight quiet edges of both clocks before the next reset, that
 neither clock runs more than two edges while the other stands, and no
-metastability. ``bridge:live`` takes 14 minutes, over the five minutes aimed
-at for a proof, and is therefore not run in CI.
+metastability. ``bridge:live`` answers every engine request in the cycle
+after it is raised. Its harness is the full one. On the shared machine the
+proof took 469 s of wall time without the anytime schedule and 1,545 s with
+it, and with the schedule it had taken 833 s on an idle machine. Cuts of the
+harness were tried first and none proved faster: the live task without the
+safety assertions (which ``bridge:safety`` proves with the answer and both
+clocks free), with a 5-bit age bounded at 24 edges, and TCK never running two
+edges without an engine clock edge with a bound of 16 edges. k-induction
+fails on steps in which no clock moves. A cover run reached an age of 22 TCK
+edges and no more within 80 steps.
 
 Coverage
 --------
@@ -737,6 +760,74 @@ mutant holds the same value whenever it is read. A proof of this with a
 shadow register in the bridge harness was run once and is not part of
 ``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
 the pointer can reach the macro count).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use, checks that every
+tool is present and calls ``make ci``. ``make ci`` (``dv/run_ci.py``) runs the
+six steps in lanes side by side and gives each step a share of the cores
+(``CI_JOBS``, all of them by default) as its job count. The steps do not
+depend on each other, so a failing step does not stop its lane. In CI the
+top-level tests run under the simulator of record in ``test`` and under
+Verilator in ``coverage`` only, so each testbench is built once per
+simulator. Within ``test`` the top-level suite and the unit suite under
+Verilator take every job of the step and each of the shorter suites a
+quarter.
+
+.. table::
+
+   ==== ================= ===================
+   lane steps, in turn    jobs, 8 cores
+   ==== ================= ===================
+   1    lint, elab, test  4 (lint and elab 1)
+   2    coverage          4
+   3    formal            1
+   4    mutants           1
+   ==== ================= ===================
+
+With six cores or more the lanes are as above, with the job counts scaled to
+the cores. Below six cores two lanes run, one with lint, elab, test and
+mutants and one with formal and coverage, each with half the cores. At the
+end the runner prints every step with its lane, jobs, wall time and result,
+and the closing line ``N passed, M failed``. That line adds up the last
+closing line of each step (a step without one counts as one check). A step
+that exits with an error fails the run, and every step exits with one when a
+check cannot run or ends without a result.
+
+The lanes were laid out from the parts below, each run alone with the job
+count given on a shared 8-core machine whose load average from other work
+was between 6 and 40. Its wall times are longer than on an idle machine
+(``bridge:live`` with the anytime schedule took 1,545 s there against 833 s).
+The whole of ``make ci`` was not timed there.
+
+.. table::
+
+   ========================================================== ==== ========= =========
+   part (make target)                                         jobs wall      CPU
+   ========================================================== ==== ========= =========
+   ``lint``                                                   1    45 s      35 s
+   ``elab``                                                   1    1 s       1 s
+   ``test``, top-level suite under the simulator of record    1    1,333 s   1,759 s
+   ``test``, unit suite under the simulator of record         1    57 s      49 s
+   ``test``, unit suite under Verilator, first 6 of 16 builds 1    about     not taken
+                                                                   40 min
+   ``formal``, transparent proofs and covers                  2    83 s      90 s
+   ``formal``, ``bridge:live``                                1    469 s     461 s
+   ``formal``, the other bridge and the collar proofs         2    75 s      99 s
+   ``mutants``, 35 rows, equivalence budget 300 s             1    484 s     607 s
+   ``mutants``, row m30 alone, equivalence budget 15 minutes  1    134 s     516 s
+   ``coverage``, in an earlier CI run                         8    12 min    not taken
+   ========================================================== ==== ========= =========
+
+The top-level suites and the unit builds under Verilator make ``test`` and
+``coverage`` the longest lanes, so they get most of the cores. The job counts
+add up to a little more than the cores, so that a core freed by a lane that
+ends early is used. ``formal`` and ``mutants`` take about 12 and 8 minutes on
+one job here. The equivalence proof of a surviving mutant has a wall budget of
+15 minutes, because the other lanes share the cores while it runs. With the
+former 300 s the proof of m30 ran out of time in the run above, and it was
+proved when run alone with the new budget.
 
 Review cases
 ------------
