@@ -815,6 +815,7 @@ The whole of ``make ci`` was not timed there.
    ``formal``, transparent proofs and covers                  2    83 s      90 s
    ``formal``, ``bridge:live``                                1    469 s     461 s
    ``formal``, the other bridge and the collar proofs         2    75 s      99 s
+   ``formal``, all ten tasks                                  2    480 s     not taken
    ``mutants``, 35 rows, equivalence budget 300 s             1    484 s     607 s
    ``mutants``, row m30 alone, equivalence budget 15 minutes  1    134 s     516 s
    ``coverage``, in an earlier CI run                         8    12 min    not taken
