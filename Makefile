@@ -10,6 +10,7 @@ SLANG     ?= slang
 JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
+CI_JOBS   ?= $(shell nproc)
 
 .PHONY: all lint test elab synth pnr formal model mutants coverage ci clean
 
@@ -39,7 +40,7 @@ pnr:
 	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD)/pnr
 
 formal:
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(JOBS) --skip $(FORMAL_SKIP)
 
 model:
 	dv/murphi/run.sh $(BUILD)/murphi
@@ -55,16 +56,9 @@ coverage:
 netlist:
 	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
 
-# The top-level Verilator runs are made once, by coverage, and the bridge
-# liveness proof (about 14 minutes) is left to make formal, to keep CI near
-# half an hour.
+# the top-level Verilator runs are made once, by coverage
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test TEST_SKIP=top_verilator
-	$(MAKE) coverage
-	$(MAKE) formal FORMAL_SKIP=bridge/bridge:live
-	$(MAKE) mutants
+	$(PYTHON) dv/run_ci.py --make "$(MAKE)" --out $(BUILD) --jobs $(CI_JOBS)
 
 clean:
 	rm -rf $(BUILD)
