@@ -604,6 +604,8 @@ class Model:
         self.post_budget = 0
         self.retry_pulses = [0] * NUM_STREAMS
         self.engine_busy = set()
+        self.engine_follow = set()
+        self.fence_raises = 0
         self.live = 0
         self.qsc_withhold = False
         self.repair_log = []
@@ -1041,10 +1043,9 @@ class Model:
             # whether ORIGIN.UNREPAIRABLE follows such a verdict is left open
             self.reanalyze_first[m] = True
             self.origin_maybe[m] |= OR_UNREPAIRABLE
-        elif ref.verdict == VERDICT_UNREPAIRABLE:
-            if not carrying:
-                self._drop_pending(m)
-                self.origin[m] |= OR_UNREPAIRABLE
+        elif ref.verdict == VERDICT_UNREPAIRABLE and not carrying:
+            self._drop_pending(m)
+            self.origin[m] |= OR_UNREPAIRABLE
             self.unrepairable(m, transparent)
         if record_defects:
             self.defects[m] = ref.defects
@@ -1722,6 +1723,7 @@ class Model:
             self.table_fence = True
         self.mce = True
         self.event |= EV_FENCE
+        self.fence_raises += 1
         changed = before ^ self.fenced_macros()
         self.settle["macros"] |= changed
         self._fences_changed(changed, m if transparent else None)
@@ -1729,13 +1731,36 @@ class Model:
     def settled(self):
         self.settle = None
 
+    def clears_around_raise(self, mce_at=None, event_at=None, fence_at=None, streams=0):
+        """Software clears of MCE, EVENT.FENCE and FENCE_CLR at cycle offsets from the
+        raise of one unrepairable result, whose fence has settled. A clear before the
+        raise leaves the bit set, and so does one in its cycle, because the set wins.
+        The specification gives no order for an EVENT bit set and cleared in one
+        cycle, so that bit is left open."""
+        self.settled()
+        if mce_at is not None and mce_at > 0:
+            self.mce = False
+        if event_at is not None and event_at >= 0:
+            self.event &= ~EV_FENCE
+            if event_at == 0:
+                self.event_maybe |= EV_FENCE
+        if fence_at is not None and fence_at > 0 and streams:
+            before = self.fenced_macros()
+            self.fence &= ~streams
+            self.table_fence = False
+            self._fences_changed(before ^ self.fenced_macros())
+
     def _no_settle(self, what):
         if self.settle is not None:
             raise ModelError(f"{what} while a fence is arriving")
 
     def _fences_changed(self, macros, own=None):
         for m in sorted(macros):
-            if m in self.engine_busy:
+            if m in self.engine_follow:
+                # the generator follows the collar, and drops some of its accesses
+                if self.fenced(m):
+                    self._proto(m)
+            elif m in self.engine_busy:
                 raise ModelError(f"the fence of macro {m} changes under engine traffic")
             if self.fenced(m):
                 self.tt_maybe_fence.discard(m)

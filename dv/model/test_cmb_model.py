@@ -397,6 +397,29 @@ def test_unrepairable_sets_origin():
     assert model.origin[5] & cm.OR_UNREPAIRABLE and not model.origin_maybe[5]
 
 
+def test_retest_unrepairable_raises_once():
+    # row 4 alone is in the run, the retest after its repair finds three more rows
+    model = released_model()
+    for row, bit in ((4, 1), (200, 11), (300, 22), (400, 33)):
+        model.macros[9].add_stuck(row, bit, 1)
+    software_run(model, 1 << 9)
+    assert model.fence_raises == 1 and model.retry_pulses[4] == 1
+    assert model.fence == 1 << 4 and model.mce
+    assert model.origin[9] & cm.OR_UNREPAIRABLE and not model.origin[9] & cm.OR_PENDING
+
+
+def test_clears_around_a_raise():
+    model = released_model()
+    three_must_rows(model.macros[5])
+    software_run(model, 1 << 5)
+    model.clears_around_raise(0, 1, 2, 1 << 2)
+    assert model.mce and not model.event & cm.EV_FENCE and not model.fence
+    software_run(model, 1 << 5)
+    model.clears_around_raise(1, 0, -1, 1 << 2)
+    assert not model.mce and model.fence == 1 << 2
+    assert model.event_maybe & cm.EV_FENCE and model.retry_pulses[2] == 2
+
+
 def test_threshold_lowered_under_the_count():
     model = released_model()
     for _ in range(5):
