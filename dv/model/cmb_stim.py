@@ -31,6 +31,9 @@ FENCE_LATENCY = ANALYSIS_LATENCY + 2
 # a history macro under transparent test is fenced at the end of its word
 TT_WORD_END = 32
 
+# cycles from the last raise to the writes of a calibration
+CALIBRATION_GAP = 16
+
 # cycles from a request to the grant under the testbench's default scheduler
 QSC_SLACK = 16
 QSC_TIMEOUT_RESET = 1024
@@ -154,6 +157,7 @@ class Test:
         self.model.reset()
         self.booted = False
         self.traffic_on.clear()
+        self.model.engine_follow.clear()
         self.qsc_fresh = True
 
     def reset_accesses(self, addr, data=0, write=False, tap_addr=cm.SKIP, tap_data=0,
@@ -491,6 +495,7 @@ class Test:
             self.emit("traffic", m, 1, seed, read_pct, write_pct, lo, hi)
         else:
             self.traffic_on.discard(m)
+            self.model.engine_follow.discard(m)
             self.emit("traffic", m, 0, 0, 0, 0, 0, 0)
 
     def eng_sequence(self, m, ops):
@@ -512,6 +517,26 @@ class Test:
             code = {"w": 1, "r": 2, "rw": 3}[kind]
             words += [code, row, data, expected]
         self.emit("eseq", m, len(ops), *words)
+
+    def traffic_follow(self, m, seed, read_pct, write_pct, lo, hi, write_lo, write_hi):
+        """Traffic on a history macro whose fence may change under it. Reads cover lo
+        to hi and writes write_lo to write_hi. The generator takes the collar's state
+        from the testbench's fence monitor, so a fenced collar gives zero and drops
+        writes, and a fenced macro sets its PROTO_ERR bit."""
+        if m >= self.cfg.num_hist or self.model.pending is not None:
+            raise ModelError(f"follow traffic on macro {m} is for an idle history macro")
+        if self.model.mem_ready and not self.model.engine_served(m):
+            raise ModelError(f"follow traffic on macro {m} must start served")
+        self.traffic_on.add(m)
+        self.model.engine_follow.add(m)
+        self.model.macros[m].forget(range(write_lo, write_hi + 1))
+        self.emit("trsplit", m, seed, read_pct, write_pct, lo, hi, write_lo, write_hi, 1)
+
+    def shadow(self, m, rows):
+        """Give a history macro's generator the model's contents of rows it does not
+        write, so that its reads of them are checked."""
+        for row in rows:
+            self.emit("shadow", m, row, self.model.macros[m].log_read(row))
 
     def apb_background(self, addr=None, on=True):
         """Reads of one register in the background until stopped or rst_ni; the
@@ -694,6 +719,67 @@ class Test:
 
     def fence_clear(self, streams):
         self.write(cm.FENCE_CLR, streams, err=0)
+
+    def raise_count_clear(self):
+        """Start counting the raises of mce_o, irq_o and stream_fence_o."""
+        self.emit("rzero")
+
+    def unrepairable_clears(self, slot, plan, streams):
+        """Wait for the software run and the repairs it leads to, which end in one
+        unrepairable result, with software writes placed at cycle offsets from the
+        raise. plan gives the offsets of the MCE clear (from mce_o), the EVENT.FENCE
+        clear (from irq_o) and the FENCE_CLR write of streams (from stream_fence_o),
+        each None to leave it out, or is None for the calibration of the slot, whose
+        writes come late."""
+        model = self.model
+        result = model.pending["result"]
+        slack = self.run_slack()
+        raises = model.fence_raises
+        model.finish_run()
+        self.repair_notes()
+        if model.fence_raises != raises + 1:
+            raise ModelError(f"the run gives {model.fence_raises - raises} unrepairable "
+                             "results, where one is planned")
+        limit = (result.ops + RUN_LATENCY + slack + ANALYSIS_LATENCY
+                 + model.repair_cycles * 11 // 10 + FENCE_LATENCY)
+        # the calibration makes its writes well after the raises
+        calibrate = plan is None
+        if calibrate:
+            plan = (CALIBRATION_GAP,) * 3
+        writes = []
+        for ref, (offset, addr, data) in enumerate(zip(plan, (cm.MCE, cm.EVENT, cm.FENCE_CLR),
+                                                      (1, cm.EV_FENCE, streams))):
+            if offset is not None:
+                writes += [ref, offset + 0x40, addr, data]
+        self.emit("fclr", slot, int(calibrate), limit, len(writes) // 4, *writes, 64)
+        mce_at, event_at, fence_at = plan
+        model.clears_around_raise(mce_at, event_at, fence_at, streams)
+        model.repair_cycles = 0
+        self.emit("qscfree", 1000)
+        self.emit("rchk", 1, 0 if event_at == 0 else 1, 1, 1)
+
+    def fence_window(self, m, row, delay, addr, data, target=True, limit=2000):
+        """A register write that fences the stream of macro m, or starts the run whose
+        verdict will, delay cycles after the tester's R1 of row on the macro. With
+        target, a TARGET_GO to the macro comes first. The testbench records where the
+        fence fell in the tester's words and checks the words and the engine from then
+        on."""
+        ctrl = 0
+        if target:
+            ctrl = cm.TT_SWEEP | m << 4 | cm.TT_TARGET_GO
+            if self.model.write(cm.TT_CTRL, ctrl):
+                raise ModelError("TT_CTRL write refused")
+            self.model.tt_sweep_start([], [h for h in self.traffic_on if h < self.cfg.num_hist])
+        if self.model.write(addr, data):
+            raise ModelError(f"write of {addr:#x} refused")
+        self.emit("fwin", m, ctrl, row, delay, addr, data, limit)
+
+    def fence_window_end(self, fenced=True):
+        self.emit("fwend", int(fenced))
+
+    def fence_window_cover(self, low, high):
+        """Every offset from low to high cycles after a W1 was hit by a fence."""
+        self.emit("fwcov", low, high)
 
     def snap(self, addr):
         """Remember a register value for a later same()."""
