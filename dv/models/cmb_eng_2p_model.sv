@@ -27,7 +27,20 @@ module cmb_eng_2p_model #(
   int unsigned write_percent;
   int unsigned row_lo;
   int unsigned row_hi;
+  int unsigned write_lo;
+  int unsigned write_hi;
   int unsigned random_state = 32'h2545_f491;
+
+  // Under a fence that changes while the traffic runs, the testbench gives the
+  // collar's state each cycle and whether the write of the cycle reached the macro.
+  typedef enum int {
+    FENCE_SERVED,
+    FENCE_EITHER,
+    FENCE_DROPPED
+  } fence_state_e;
+  bit follow;
+  fence_state_e fence_state;
+  bit write_landed;
 
   // sequential fill or read of a row range
   typedef enum int {
@@ -40,6 +53,7 @@ module cmb_eng_2p_model #(
   int unsigned scan_hi;
 
   bit check_pending;
+  bit check_either;
   int unsigned check_row;
   logic [W-1:0] check_expected;
 
@@ -72,6 +86,10 @@ module cmb_eng_2p_model #(
     return AW'(row_lo + next_random() % (row_hi - row_lo + 1));
   endfunction
 
+  function automatic logic [AW-1:0] random_write_row();
+    return AW'(write_lo + next_random() % (write_hi - write_lo + 1));
+  endfunction
+
   // controls
   function automatic void start(int seed, int read_pct, int write_pct, int lo, int hi);
     if (lo < 0 || hi < lo || hi >= DEPTH) begin
@@ -88,8 +106,27 @@ module cmb_eng_2p_model #(
     write_percent = write_pct;
     row_lo = lo;
     row_hi = hi;
+    write_lo = lo;
+    write_hi = hi;
+    follow = 1'b0;
     phase = 1'b0;
     running = 1'b1;
+  endfunction
+
+  // writes kept to a range of their own, and a collar fence that may change
+  function automatic void set_write_range(int lo, int hi, bit follow_fence);
+    if (lo < 0 || hi < lo || hi >= DEPTH) begin
+      $error("%m: write range %0d..%0d is not valid", lo, hi);
+      return;
+    end
+    write_lo = lo;
+    write_hi = hi;
+    follow   = follow_fence;
+  endfunction
+
+  function automatic void set_shadow(int row, logic [W-1:0] value);
+    shadow[row]  = value;
+    written[row] = 1'b1;
   endfunction
 
   function automatic void stop();
@@ -144,7 +181,7 @@ module cmb_eng_2p_model #(
     if (!check_pending) return;
     check_pending = 1'b0;
     num_checked++;
-    if (rdata_i !== check_expected) begin
+    if (rdata_i !== check_expected && !(check_either && rdata_i === '0)) begin
       num_errors++;
       if (num_errors <= MAX_REPORTS) begin
         $display("%m: read mismatch at %0t row %0d expected %h seen %h", $time, check_row,
@@ -156,9 +193,14 @@ module cmb_eng_2p_model #(
   // The expectation is taken before the write of the same cycle updates the
   // shadow, which gives the old data of a same-row read and write.
   function automatic void note_issue();
+    bit dropped;
+    bit either;
+    dropped = expect_dropped || (follow && fence_state == FENCE_DROPPED);
+    either  = follow && fence_state == FENCE_EITHER;
     if (re_o === 1'b1) begin
       check_row = int'(raddr_o);
-      if (expect_dropped) begin
+      check_either = either;
+      if (dropped) begin
         check_pending  = 1'b1;
         check_expected = '0;
       end else if (written[raddr_o]) begin
@@ -168,7 +210,7 @@ module cmb_eng_2p_model #(
     end
     if (we_o === 1'b1) begin
       num_writes++;
-      if (!expect_dropped) begin
+      if (follow ? fence_state == FENCE_SERVED || write_landed : !expect_dropped) begin
         shadow[waddr_o]  = wdata_o;
         written[waddr_o] = 1'b1;
       end
@@ -186,7 +228,7 @@ module cmb_eng_2p_model #(
         we_o <= next_random() % 100 < write_percent;
       end
       raddr_o <= random_row();
-      waddr_o <= random_row();
+      waddr_o <= random_write_row();
       wdata_o <= random_word();
     end else if (scan_mode != SCAN_NONE && scan_row <= scan_hi) begin
       re_o <= scan_mode == SCAN_READ;

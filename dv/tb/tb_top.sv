@@ -254,7 +254,10 @@ module tb_top;
     OP_FILL,
     OP_SCAN,
     OP_DROPPED,
-    OP_FORGET
+    OP_FORGET,
+    OP_SPLIT,
+    OP_SHADOW,
+    OP_PEEK
   } macro_op_e;
 
   event macro_event;
@@ -272,6 +275,15 @@ module tb_top;
   int unsigned port_errors;
   logic [NH-1:0] watch_on;
   logic [NH-1:0] watch_solid;
+
+  // collar state of each history macro while its stream's fence changes
+  typedef enum int {
+    FW_SERVED,
+    FW_EITHER,
+    FW_DROPPED
+  } fw_state_e;
+  fw_state_e fw_state[NH];
+  logic [255:0] peek_value;
 
   // directed engine accesses, merged with the traffic models
   logic [NM-1:0] dir_re;
@@ -435,9 +447,24 @@ module tb_top;
           OP_PATTERN: u_eng.set_pattern_alternate(arg[1][0]);
           OP_FILL: u_eng.start_scan(1'b1, int'(arg[3]), int'(arg[1]), int'(arg[2]));
           OP_SCAN: u_eng.start_scan(1'b0, 0, int'(arg[1]), int'(arg[2]));
+          OP_SPLIT: begin
+            u_eng.start(int'(arg[1]), int'(arg[2]), int'(arg[3]), int'(arg[4]), int'(arg[5]));
+            u_eng.set_write_range(int'(arg[6]), int'(arg[7]), arg[8][0]);
+            traffic_on[i] = 1'b1;
+          end
+          OP_SHADOW: u_eng.set_shadow(int'(arg[1]), arg[2][HW-1:0]);
+          OP_PEEK: peek_value = 256'(u_mem.peek(int'(arg[1])));
           default: ;
         endcase
       end
+    end
+
+    // collar state and landed writes for a generator that follows a fence
+    always @(negedge clk) begin
+      u_eng.fence_state = fw_state[i] == FW_DROPPED ? u_eng.FENCE_DROPPED :
+          fw_state[i] == FW_EITHER ? u_eng.FENCE_EITHER : u_eng.FENCE_SERVED;
+      u_eng.write_landed = mem_hist_we[i] === 1'b1 && mem_hist_waddr[i] === eng_hist_waddr[i] &&
+          mem_hist_wdata[i] === {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]};
     end
 
     always @(posedge clk) scan_busy[i] <= u_eng.scanning();
@@ -448,7 +475,7 @@ module tb_top;
   always @(negedge clk) begin
     if (rst_n === 1'b1) begin
       for (int i = 0; i < NH; i++) begin
-        if (port_check[i] && eng_hist_re[i] === 1'b1 &&
+        if (port_check[i] && fw_state[i] == FW_SERVED && eng_hist_re[i] === 1'b1 &&
             (mem_hist_re[i] !== 1'b1 || mem_hist_raddr[i] !== eng_hist_raddr[i])) begin
           port_errors++;
           if (port_errors <= MAX_PORT_REPORTS) begin
@@ -461,7 +488,7 @@ module tb_top;
                  ));
           end
         end
-        if (port_check[i] && eng_hist_we[i] === 1'b1 &&
+        if (port_check[i] && fw_state[i] == FW_SERVED && eng_hist_we[i] === 1'b1 &&
             (mem_hist_we[i] !== 1'b1 || mem_hist_waddr[i] !== eng_hist_waddr[i] ||
              mem_hist_wdata[i] !== {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]})) begin
           port_errors++;
@@ -614,6 +641,250 @@ module tb_top;
       end
     end else begin
       retry_last <= '0;
+    end
+  end
+
+  // Raises of mce_o, irq_o and stream_fence_o since rzero, with the cycle of the
+  // first of each, and the cycle in which each register write completed.
+  int unsigned mce_rises;
+  int unsigned irq_rises;
+  int unsigned fence_rises;
+  longint rise_at[3];
+  longint fall_at[3];
+  longint raise_offset[4][3];
+  longint fall_lag[4][3];
+  logic mce_q;
+  logic irq_q;
+  logic [NSTREAM-1:0] fence_q;
+  longint write_at[int];
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (mce === 1'b1 && mce_q !== 1'b1) begin
+        mce_rises++;
+        if (rise_at[0] < 0) rise_at[0] = cycle;
+      end
+      if (irq === 1'b1 && irq_q !== 1'b1) begin
+        irq_rises++;
+        if (rise_at[1] < 0) rise_at[1] = cycle;
+      end
+      if ((stream_fence & ~fence_q) !== '0) begin
+        fence_rises++;
+        if (rise_at[2] < 0) rise_at[2] = cycle;
+      end
+      if (mce !== 1'b1 && mce_q === 1'b1) fall_at[0] = cycle;
+      if (irq !== 1'b1 && irq_q === 1'b1) fall_at[1] = cycle;
+      if ((~stream_fence & fence_q) !== '0) fall_at[2] = cycle;
+      if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1) begin
+        write_at[int'(paddr)] = cycle;
+      end
+    end
+    mce_q   = mce;
+    irq_q   = irq;
+    fence_q = stream_fence;
+  end
+
+  // The tester's words on the two macros of one stream, against the arrival of the
+  // stream's fence. A macro op in a cycle without the engine's op on that port is the
+  // tester's, which holds because these macros carry no remap. Cycles are sampled
+  // 1 ps after the rising edge, once every output of the edge has settled.
+  localparam int unsigned FW_SLACK = 3;
+  localparam int unsigned FW_WORD_LIMIT = 64;
+  localparam int FW_NONE = -100;
+
+  typedef enum int {
+    WORD_IDLE,
+    WORD_R1,
+    WORD_W1,
+    WORD_R2,
+    WORD_DONE
+  } word_e;
+
+  bit fw_on;
+  int unsigned fw_first;
+  int unsigned fw_stream;
+  word_e fw_word[2];
+  logic [HAW-1:0] fw_row[2];
+  longint fw_r1[2];
+  longint fw_w1[2];
+  longint fw_w2[2];
+  logic [HW:0] fw_data[2];
+  bit fw_data_due[2];
+  bit fw_check_due[2];
+  bit fw_fenced;
+  longint fw_fence_at;
+  longint fw_lift_at;
+  int fw_offset[2];
+  longint fw_dropped_at[2];
+  longint fw_landed_at[2];
+  bit [31:0] fw_hits;
+  int unsigned fw_inside;
+
+  function automatic void fw_arm(int unsigned m);
+    fw_on = 1'b1;
+    fw_first = m & ~32'd1;
+    fw_stream = m / 2;
+    fw_fenced = stream_fence[fw_stream] === 1'b1;
+    fw_fence_at = -1;
+    fw_lift_at = -1;
+    for (int k = 0; k < 2; k++) begin
+      fw_word[k] = WORD_IDLE;
+      fw_r1[k] = -1;
+      fw_w1[k] = -1;
+      fw_w2[k] = -1;
+      fw_data_due[k] = 1'b0;
+      fw_check_due[k] = 1'b0;
+      fw_offset[k] = FW_NONE;
+      fw_dropped_at[k] = -1;
+      fw_landed_at[k] = -1;
+    end
+  endfunction
+
+  function automatic void fw_ops(int k);
+    int unsigned i;
+    bit blocked;
+    i = fw_first + k;
+    blocked = fw_fence_at >= 0 && fw_lift_at < 0 && cycle > fw_fence_at + 1;
+
+    // read data of R1 and R2, valid in the cycle after the read
+    if (fw_data_due[k]) begin
+      fw_data[k] = mem_hist_rdata[i];
+      fw_data_due[k] = 1'b0;
+    end
+    if (fw_check_due[k]) begin
+      fw_check_due[k] = 1'b0;
+      if (mem_hist_rdata[i] !== ~fw_data[k]) begin
+        fail($sformatf(
+             "macro %0d row %0d: R2 read %h after R1 read %h",
+             i,
+             fw_row[k],
+             mem_hist_rdata[i],
+             fw_data[k]
+             ));
+      end
+    end
+
+    if (mem_hist_re[i] === 1'b1 && eng_hist_re[i] !== 1'b1) begin
+      if (fw_word[k] == WORD_W1 && mem_hist_raddr[i] == fw_row[k]) begin
+        fw_word[k] = WORD_R2;
+        fw_check_due[k] = 1'b1;
+      end else begin
+        if (fw_word[k] == WORD_W1 || fw_word[k] == WORD_R2) begin
+          fail($sformatf("macro %0d: tester left row %0d between W1 and W2", i, fw_row[k]));
+        end
+        if (blocked) begin
+          fail($sformatf(
+               "macro %0d: tester read of row %0d %0d cycles after the fence of stream %0d",
+               i,
+               mem_hist_raddr[i],
+               cycle - fw_fence_at,
+               fw_stream
+               ));
+        end
+        fw_word[k] = WORD_R1;
+        fw_row[k] = mem_hist_raddr[i];
+        fw_r1[k] = cycle;
+        fw_w1[k] = -1;
+        fw_w2[k] = -1;
+        fw_data_due[k] = 1'b1;
+      end
+    end
+
+    if (mem_hist_we[i] === 1'b1 && eng_hist_we[i] !== 1'b1) begin
+      if (fw_word[k] == WORD_R1 && mem_hist_waddr[i] == fw_row[k]) begin
+        if (blocked) begin
+          fail($sformatf(
+               "macro %0d: W1 of row %0d %0d cycles after the fence",
+               i,
+               fw_row[k],
+               cycle - fw_fence_at
+               ));
+        end
+        if (mem_hist_wdata[i] !== ~fw_data[k]) begin
+          fail($sformatf(
+               "macro %0d row %0d: W1 writes %h after R1 read %h",
+               i,
+               fw_row[k],
+               mem_hist_wdata[i],
+               fw_data[k]
+               ));
+        end
+        fw_word[k] = WORD_W1;
+        fw_w1[k]   = cycle;
+      end else if (fw_word[k] == WORD_R2 && mem_hist_waddr[i] == fw_row[k]) begin
+        if (mem_hist_wdata[i] !== fw_data[k]) begin
+          fail($sformatf(
+               "macro %0d row %0d: W2 writes %h, R1 read %h",
+               i,
+               fw_row[k],
+               mem_hist_wdata[i],
+               fw_data[k]
+               ));
+        end
+        fw_word[k] = WORD_DONE;
+        fw_w2[k]   = cycle;
+      end else begin
+        fail($sformatf("macro %0d: tester write of row %0d outside a word", i, mem_hist_waddr[i]));
+      end
+    end
+  endfunction
+
+  // An open word holds the collar in transparent mode, which serves the engine,
+  // until W2. Every other collar of the stream may drop engine accesses from the
+  // fence, and must within FW_SLACK cycles of it or of the end of the word.
+  function automatic fw_state_e fw_collar(int k);
+    longint word_end;
+    if (fw_fence_at < 0) return FW_SERVED;
+    if (fw_lift_at >= 0) return cycle <= fw_lift_at + FW_SLACK ? FW_EITHER : FW_SERVED;
+    if (fw_word[k] == WORD_W1 || fw_word[k] == WORD_R2) return FW_SERVED;
+    if (fw_word[k] == WORD_DONE && fw_w2[k] == cycle) return FW_SERVED;
+    word_end = fw_fence_at;
+    if (fw_w2[k] > word_end) word_end = fw_w2[k];
+    return cycle <= word_end + FW_SLACK ? FW_EITHER : FW_DROPPED;
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n === 1'b1 && fw_on) begin
+      for (int k = 0; k < 2; k++) fw_ops(k);
+
+      // fence and lift of the stream
+      if (stream_fence[fw_stream] === 1'b1 && !fw_fenced && fw_fence_at < 0) begin
+        fw_fence_at = cycle;
+        for (int k = 0; k < 2; k++) begin
+          if (fw_word[k] == WORD_W1 || fw_word[k] == WORD_R2 ||
+              (fw_word[k] == WORD_DONE && fw_w2[k] == cycle)) begin
+            fw_offset[k] = int'(cycle - fw_w1[k]);
+          end
+        end
+      end
+      if (stream_fence[fw_stream] !== 1'b1 && fw_fenced && fw_fence_at >= 0 && fw_lift_at < 0) begin
+        fw_lift_at = cycle;
+      end
+      fw_fenced = stream_fence[fw_stream] === 1'b1;
+
+      for (int k = 0; k < 2; k++) begin
+        int unsigned i;
+        bit landed;
+        i = fw_first + k;
+        fw_state[i] = fw_collar(k);
+        if (eng_hist_we[i] === 1'b1) begin
+          landed = mem_hist_we[i] === 1'b1 && mem_hist_waddr[i] === eng_hist_waddr[i] &&
+              mem_hist_wdata[i] === {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]};
+          if (!landed && fw_fence_at >= 0 && fw_lift_at < 0 && fw_dropped_at[k] < 0) begin
+            fw_dropped_at[k] = cycle;
+          end
+          if (landed && fw_fence_at >= 0 && fw_lift_at < 0) fw_landed_at[k] = cycle;
+          if (landed && fw_state[i] == FW_DROPPED) begin
+            fail($sformatf(
+                 "macro %0d: engine write of row %0d reached the macro %0d cycles after the fence",
+                 i,
+                 eng_hist_waddr[i],
+                 cycle - fw_fence_at
+                 ));
+          end
+        end
+      end
     end
   end
 
@@ -1024,6 +1295,229 @@ module tb_top;
     apb_read(FENCE, data, err);
     if (err || data[NSTREAM-1:0] !== stream_fence) begin
       fail($sformatf("FENCE reads %h, stream_fence_o is %b", data, stream_fence));
+    end
+  endtask
+
+  function automatic void raise_zero();
+    mce_rises   = 0;
+    irq_rises   = 0;
+    fence_rises = 0;
+    for (int r = 0; r < 3; r++) rise_at[r] = -1;
+  endfunction
+
+  // Register writes placed at cycle offsets from the raise of mce_o (reference 0),
+  // irq_o (1) or stream_fence_o (2). An offset counts from the cycle in which the
+  // raise makes the output rise to the cycle in which the write alone would make it
+  // fall, so offset 0 is a clear that meets the raise. The calibration run of a
+  // slot measures each raise from the start of the command and, with its writes
+  // made late, the cycles from the end of each write to the fall of its output.
+  // The later runs of the slot place their writes from these and then check where
+  // they really fell.
+  localparam int OFFSET_BIAS = 'h40;
+  localparam int unsigned CALIBRATION_GAP = 16;
+  localparam int unsigned FALL_LIMIT = 8;
+
+  task automatic raise_clears();
+    int unsigned slot;
+    bit calibrate;
+    longint limit;
+    int unsigned count;
+    int unsigned tail;
+    int unsigned reference[$];
+    int offset[$];
+    logic [11:0] addr[$];
+    logic [31:0] data[$];
+    longint done[$];
+    longint targets[$];
+    int order[$];
+    longint anchor;
+    longint target;
+    bit err;
+    string names[3] = '{"mce_o", "irq_o", "stream_fence_o"};
+    if (!read_args(4)) return;
+    slot = int'(arg[0]);
+    calibrate = arg[1][0];
+    limit = longint'(arg[2]);
+    count = int'(arg[3]);
+    for (int n = 0; n < int'(count); n++) begin
+      if (!read_args(4)) return;
+      reference.push_back(int'(arg[0]));
+      offset.push_back(int'(arg[1]) - OFFSET_BIAS);
+      addr.push_back(arg[2][11:0]);
+      data.push_back(arg[3][31:0]);
+    end
+    if (!read_args(1)) return;
+    tail = int'(arg[0]);
+    #1;
+    anchor = cycle;
+
+    if (calibrate) begin
+      while ((rise_at[0] < 0 || rise_at[1] < 0 || rise_at[2] < 0) && cycle - anchor < limit) begin
+        @(posedge clk);
+        #1;
+      end
+      for (int r = 0; r < 3; r++) begin
+        if (rise_at[r] < 0) fail($sformatf("%s not raised within %0d cycles", names[r], limit));
+        raise_offset[slot][r] = rise_at[r] - anchor;
+      end
+      repeat (CALIBRATION_GAP) @(posedge clk);
+      for (int n = 0; n < int'(count); n++) begin
+        fall_at[reference[n]] = -1;
+        apb_write(addr[n], data[n], 4'hf, 1'b0);
+        repeat (FALL_LIMIT) @(posedge clk);
+        #1;
+        if (!write_at.exists(
+                int'(addr[n])
+            ) || fall_at[reference[n]] < write_at[int'(addr[n])] - 1) begin
+          fail($sformatf("%s did not fall after the write of %h", names[reference[n]], addr[n]));
+        end else begin
+          fall_lag[slot][reference[n]] = fall_at[reference[n]] - write_at[int'(addr[n])];
+        end
+      end
+      for (int r = 0; r < 3; r++) begin
+        $display("slot %0d: %s rose %0d cycles in and fell %0d cycles after the end of its write",
+                 slot, names[r], raise_offset[slot][r], fall_lag[slot][r]);
+      end
+      repeat (tail) @(posedge clk);
+      return;
+    end
+
+    // in the order of their cycles, each write starting two cycles before it completes
+    for (int n = 0; n < int'(count); n++) begin
+      targets.push_back(
+          anchor + raise_offset[slot][reference[n]] + offset[n] - fall_lag[slot][reference[n]]);
+      order.push_back(n);
+      done.push_back(-1);
+    end
+    order.sort() with (targets[item]);
+    foreach (order[k]) begin
+      int n;
+      n = order[k];
+      target = targets[n];
+      if (cycle > target - 2) begin
+        fail($sformatf("write of %h cannot complete in cycle %0d", addr[n], target));
+      end
+      while (cycle < target - 2) begin
+        @(posedge clk);
+        #1;
+      end
+      u_apb.write(addr[n], data[n], err);
+      if (err) fail($sformatf("write of %h refused", addr[n]));
+      #1;
+      done[n] = write_at.exists(int'(addr[n])) ? write_at[int'(addr[n])] : -1;
+    end
+
+    while ((rise_at[0] < 0 || rise_at[1] < 0 || rise_at[2] < 0) && cycle - anchor < limit) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat (tail) @(posedge clk);
+    for (int n = 0; n < int'(count); n++) begin
+      longint seen;
+      seen = done[n] + fall_lag[slot][reference[n]] - rise_at[reference[n]];
+      $display("write of %h placed %0d cycles after the raise of %s", addr[n], seen,
+               names[reference[n]]);
+      if (rise_at[reference[n]] < 0 || seen != longint'(offset[n])) begin
+        fail($sformatf(
+             "write of %h fell %0d cycles after the raise of %s, planned %0d",
+             addr[n],
+             seen,
+             names[reference[n]],
+             offset[n]
+             ));
+      end
+    end
+  endtask
+
+  task automatic raise_check(int unsigned mce_expected, int unsigned irq_low, int unsigned irq_high,
+                             int unsigned fence_expected);
+    $display("raises: mce_o %0d, irq_o %0d, stream_fence_o %0d", mce_rises, irq_rises, fence_rises);
+    if (mce_rises != mce_expected) begin
+      fail($sformatf("mce_o raised %0d times, expected %0d", mce_rises, mce_expected));
+    end
+    if (irq_rises < irq_low || irq_rises > irq_high) begin
+      fail($sformatf("irq_o raised %0d times, expected %0d to %0d", irq_rises, irq_low, irq_high));
+    end
+    if (fence_rises != fence_expected) begin
+      fail($sformatf("stream_fence_o raised %0d times, expected %0d", fence_rises, fence_expected));
+    end
+  endtask
+
+  // A fence source written delay cycles after the tester's R1 of one row of macro m,
+  // with the monitor armed on the macro's stream.
+  task automatic fence_in_window(int unsigned m, logic [31:0] ctrl, logic [HAW-1:0] row,
+                                 int unsigned delay, logic [11:0] addr, logic [31:0] data,
+                                 longint limit);
+    longint start;
+    bit found;
+    fw_arm(m);
+    if (ctrl != 0) apb_write(TT_CTRL, ctrl, 4'hf, 1'b0);
+    start = cycle;
+    found = 1'b0;
+    while (!found && cycle - start < limit) begin
+      @(negedge clk);
+      found = mem_hist_re[m] === 1'b1 && eng_hist_re[m] !== 1'b1 && mem_hist_raddr[m] == row;
+    end
+    if (!found) begin
+      fail($sformatf("no tester read of row %0d on macro %0d within %0d cycles", row, m, limit));
+      return;
+    end
+    repeat (delay + 1) @(posedge clk);
+    apb_write(addr, data, 4'hf, 1'b0);
+  endtask
+
+  // the tester's words when the fence arrived, and the word it left
+  task automatic fence_window_end(bit expect_fence);
+    for (int k = 0; k < 2; k++) begin
+      int unsigned i;
+      i = fw_first + k;
+      if (fw_word[k] == WORD_W1 || fw_word[k] == WORD_R2) begin
+        fail($sformatf("macro %0d: row %0d left between W1 and W2", i, fw_row[k]));
+      end
+      if (fw_fence_at >= 0 && fw_offset[k] != FW_NONE) begin
+        $display("macro %0d row %0d: fence %0d cycles after W1, hold window %0d cycles", i,
+                 fw_row[k], fw_offset[k], fw_w2[k] - fw_w1[k]);
+        if (fw_w2[k] - fw_fence_at > FW_WORD_LIMIT) begin
+          fail($sformatf("macro %0d: W2 %0d cycles after the fence", i, fw_w2[k] - fw_fence_at));
+        end
+        if (fw_offset[k] < 32) fw_hits[fw_offset[k]] = 1'b1;
+        fw_inside++;
+      end else if (fw_fence_at >= 0 && fw_r1[k] >= 0) begin
+        $display("macro %0d row %0d: fence outside the hold window, R1 at %0d%s%s", i, fw_row[k],
+                 fw_r1[k] - fw_fence_at, fw_w1[k] < 0 ? ", no W1" : $sformatf
+                 (", W1 at %0d", fw_w1[k] - fw_fence_at), fw_w2[k] < 0 ? "" : $sformatf
+                 (", W2 at %0d", fw_w2[k] - fw_fence_at));
+      end
+      if (fw_landed_at[k] >= 0) begin
+        $display("macro %0d: last engine write to reach the macro %0d cycles after the %s", i,
+                 fw_landed_at[k] - (fw_offset[k] != FW_NONE ? fw_w2[k] : fw_fence_at),
+                 fw_offset[k] != FW_NONE ? "W2" : "fence");
+      end
+      if (fw_dropped_at[k] >= 0) begin
+        $display("macro %0d: first dropped engine write %0d cycles after the fence", i,
+                 fw_dropped_at[k] - fw_fence_at);
+      end
+      // the row the tester was on holds the data R1 read
+      if (fw_r1[k] >= 0 && !fw_data_due[k]) begin
+        arg[1] = 256'(fw_row[k]);
+        dispatch(OP_PEEK, i);
+        if (peek_value[HW:0] !== fw_data[k]) begin
+          fail($sformatf(
+               "macro %0d row %0d holds %h, R1 read %h", i, fw_row[k], peek_value[HW:0], fw_data[k]
+               ));
+        end
+      end
+    end
+    if (expect_fence && fw_fence_at < 0) fail($sformatf("stream %0d not fenced", fw_stream));
+  endtask
+
+  task automatic fence_window_cover(int unsigned low, int unsigned high);
+    string text;
+    text = "";
+    for (int o = 0; o < 32; o++) if (fw_hits[o]) text = {text, $sformatf(" %0d", o)};
+    $display("fences inside a hold window: %0d, at offsets%s", fw_inside, text);
+    for (int unsigned o = low; o <= high; o++) begin
+      if (!fw_hits[o]) fail($sformatf("no fence arrived %0d cycles after a W1", o));
     end
   endtask
 
@@ -1462,6 +1956,21 @@ module tb_top;
         "pollall": if (read_args(2)) poll_all(longint'(arg[0]), int'(arg[1]));
         "trdrop": if (read_args(2)) dispatch(OP_DROPPED, int'(arg[0]));
         "fence": check_fence();
+        "rzero": raise_zero();
+        "fclr": raise_clears();
+        "rchk":
+        if (read_args(4)) begin
+          raise_check(int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]));
+        end
+        "trsplit": if (read_args(9)) dispatch(OP_SPLIT, int'(arg[0]));
+        "shadow": if (read_args(3)) dispatch(OP_SHADOW, int'(arg[0]));
+        "fwin":
+        if (read_args(7)) begin
+          fence_in_window(int'(arg[0]), arg[1][31:0], arg[2][HAW-1:0], int'(arg[3]), arg[4][11:0],
+                          arg[5][31:0], longint'(arg[6]));
+        end
+        "fwend": if (read_args(1)) fence_window_end(arg[0][0]);
+        "fwcov": if (read_args(2)) fence_window_cover(int'(arg[0]), int'(arg[1]));
         "eseq": if (read_args(2)) engine_sequence(int'(arg[0]), int'(arg[1]));
         "apbbg":
         if (read_args(4)) begin
@@ -1580,6 +2089,14 @@ module tb_top;
     retry_last = '0;
     fault_x_seen = 1'b0;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
+    for (int m = 0; m < NH; m++) fw_state[m] = FW_SERVED;
+    fw_on = 1'b0;
+    fw_hits = '0;
+    fw_inside = 0;
+    mce_q = 1'b0;
+    irq_q = 1'b0;
+    fence_q = '0;
+    raise_zero();
     errors = 0;
     first_error = "";
     for (int m = 0; m < NM; m++) begin
