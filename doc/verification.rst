@@ -204,6 +204,28 @@ while ``rst_ni`` is low. A fence check compares ``stream_fence_o``, ``mce_o``
 and the pulse counts with the model and ``stream_fence_o`` with a read of
 ``FENCE``.
 
+The one-result tests also count the rises of ``mce_o``, ``irq_o`` and
+``stream_fence_o``. Software clears are placed at cycle offsets from a raise.
+Offset 0 is a clear that, alone, would make the output fall in the cycle in
+which the raise makes it rise, so the set wins there. A calibration run of the
+same case measures how many cycles after the start each output rises and how
+many cycles after the end of its write each output falls, and the later runs
+check that every write fell where it was planned. The specification gives no
+order for an ``EVENT`` bit set and cleared in one cycle, so that bit is not
+compared at offset 0.
+
+For a fence during a transparent word the testbench follows the tester's ops
+on both macros of the stream at the macro ports (R1, W1 of ``~D``, R2 reading
+``~D``, W2 of ``D``) and records the fence's offset from W1. From the fence
+on it fails on a new word of the tester on the stream, on a W1 more than one
+cycle after the fence and on a word left between W1 and W2, and it reads the
+row back through the macro model's backdoor. The traffic generators of the two
+macros take the collar's state from this monitor. A collar serves the engine
+before the fence and while the tester's word runs on. For three cycles after
+the fence, or after W2 of a word that ran on, it may serve or drop, and from
+then on it must drop (reads of zero and no write reaching the macro). Writes
+are kept off the tester's rows, whose data the generators take from the model.
+
 Tests
 -----
 
@@ -347,6 +369,23 @@ Tests
                              fenced stream without a retry
    ``fence_again_table``     every stream fenced again by a hash verdict, and
                              the Huffman verdict after one stream is cleared
+   ``fence_once_hist``       a retest after a repair leaves each history macro
+                             unrepairable, with MCE, the ``FENCE`` event and
+                             ``FENCE_CLR`` written at offsets from 6 before
+                             to 14 after the raise: one raise of ``mce_o``,
+                             ``irq_o`` and ``stream_fence_o``, one
+                             ``job_retry_o`` pulse, the clears kept
+   ``fence_once_table``      the same with a re-analysis after a spare test on
+                             the Huffman macros, each fencing every stream
+   ``fence_hold_set``        ``FENCE_SET`` of stream 3 at 24 delays after an
+                             R1 on macro 6, engine traffic on both ports of
+                             macros 6 and 7, busy every other cycle and then
+                             at random: the word restored, the tester gone
+                             from the stream after its word, dropped accesses
+                             and ``PROTO_ERR``, the data read back after
+                             ``FENCE_CLR``
+   ``fence_hold_verdict``    the same with an unrepairable Huffman run started
+                             at 16 delays, whose verdict fences every stream
    ``reset_tt_window``       ``rst_ni`` at every cycle offset from R1 to past W2
                              of a transparent word under traffic, then words
                              written after the reset read back
@@ -490,7 +529,14 @@ The following must be seen in a passing suite:
   table fence, ``MCE`` cleared with the fence kept;
 * a fence arriving while the transparent tester is on a macro of the stream,
   fenced macros passed over by the sweep, engine traffic on fenced and
-  unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE.
+  unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE;
+* a fence arriving at every cycle offset of a hold window, from the cycle in
+  which W1 is accepted to the cycle in which W2 is accepted (0 to 4 cycles
+  with the ports busy every other cycle), from ``FENCE_SET`` and from a
+  verdict;
+* ``MCE``, the ``FENCE`` event and ``FENCE_CLR`` written at every offset from
+  0 to 8 cycles after the raise of one unrepairable result, on a history and
+  a Huffman macro.
 
 Running
 -------
