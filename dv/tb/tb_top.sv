@@ -461,10 +461,12 @@ module tb_top;
 
     // collar state and landed writes for a generator that follows a fence
     always @(negedge clk) begin
-      u_eng.fence_state = fw_state[i] == FW_DROPPED ? u_eng.FENCE_DROPPED :
-          fw_state[i] == FW_EITHER ? u_eng.FENCE_EITHER : u_eng.FENCE_SERVED;
-      u_eng.write_landed = mem_hist_we[i] === 1'b1 && mem_hist_waddr[i] === eng_hist_waddr[i] &&
-          mem_hist_wdata[i] === {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]};
+      if (fw_on) begin
+        u_eng.fence_state = fw_state[i] == FW_DROPPED ? u_eng.FENCE_DROPPED :
+            fw_state[i] == FW_EITHER ? u_eng.FENCE_EITHER : u_eng.FENCE_SERVED;
+        u_eng.write_landed = mem_hist_we[i] === 1'b1 && mem_hist_waddr[i] === eng_hist_waddr[i] &&
+            mem_hist_wdata[i] === {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]};
+      end
     end
 
     always @(posedge clk) scan_busy[i] <= u_eng.scanning();
@@ -843,8 +845,10 @@ module tb_top;
     return cycle <= word_end + FW_SLACK ? FW_EITHER : FW_DROPPED;
   endfunction
 
+  // Wait out the edge only while armed, because a timed wait in every cycle slows
+  // the Verilated testbench down.
   always @(posedge clk) begin
-    #1;
+    if (fw_on) #1;
     if (rst_n === 1'b1 && fw_on) begin
       for (int k = 0; k < 2; k++) fw_ops(k);
 
