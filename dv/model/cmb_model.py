@@ -1734,16 +1734,12 @@ class Model:
     def clears_around_raise(self, mce_at=None, event_at=None, fence_at=None, streams=0):
         """Software clears of MCE, EVENT.FENCE and FENCE_CLR at cycle offsets from the
         raise of one unrepairable result, whose fence has settled. A clear before the
-        raise leaves the bit set, and so does one in its cycle, because the set wins.
-        The specification gives no order for an EVENT bit set and cleared in one
-        cycle, so that bit is left open."""
+        raise leaves the bit set, and so does one in its cycle, because the set wins."""
         self.settled()
         if mce_at is not None and mce_at > 0:
             self.mce = False
-        if event_at is not None and event_at >= 0:
+        if event_at is not None and event_at > 0:
             self.event &= ~EV_FENCE
-            if event_at == 0:
-                self.event_maybe |= EV_FENCE
         if fence_at is not None and fence_at > 0 and streams:
             before = self.fenced_macros()
             self.fence &= ~streams

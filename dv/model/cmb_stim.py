@@ -756,7 +756,7 @@ class Test:
         model.clears_around_raise(mce_at, event_at, fence_at, streams)
         model.repair_cycles = 0
         self.emit("qscfree", 1000)
-        self.emit("rchk", 1, 0 if event_at == 0 else 1, 1, 1)
+        self.emit("rchk", 1, 1, 1, 1)
 
     def fence_window(self, m, row, delay, addr, data, target=True, limit=2000):
         """A register write that fences the stream of macro m, or starts the run whose

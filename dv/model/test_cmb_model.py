@@ -417,7 +417,7 @@ def test_clears_around_a_raise():
     software_run(model, 1 << 5)
     model.clears_around_raise(1, 0, -1, 1 << 2)
     assert not model.mce and model.fence == 1 << 2
-    assert model.event_maybe & cm.EV_FENCE and model.retry_pulses[2] == 2
+    assert model.event & cm.EV_FENCE and model.retry_pulses[2] == 2
 
 
 def test_threshold_lowered_under_the_count():

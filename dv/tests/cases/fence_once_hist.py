@@ -32,8 +32,7 @@ def build(t):
         t.unrepairable_clears(0, plan, stream)
         t.fence_check()
         t.check_regs([cm.EVENT, cm.ANA0 + 4 * m, cm.ORIGIN0 + 4 * m, cm.REPAIR0 + 4 * m])
-        if plan is None or plan[1] != 0:
-            t.check_irq()
+        t.check_irq()
 
         # every fence lifted for the next macro
         t.write(cm.MCE, 1)

@@ -40,8 +40,7 @@ def build(t):
         t.unrepairable_clears(0, plan, cm.ALL_STREAMS)
         t.fence_check()
         t.check_regs([cm.EVENT, cm.ANA0 + 4 * m, cm.ORIGIN0 + 4 * m])
-        if plan is None or plan[1] != 0:
-            t.check_irq()
+        t.check_irq()
 
         # the fences lifted, and the engine served on the streams
         t.write(cm.MCE, 1)
