@@ -690,7 +690,7 @@ module tb_top;
   // stream's fence. A macro op in a cycle without the engine's op on that port is the
   // tester's, which holds because these macros carry no remap. Cycles are sampled
   // 1 ps after the rising edge, once every output of the edge has settled.
-  localparam int unsigned FW_SLACK = 3;
+  localparam int unsigned FW_SLACK = 2;
   localparam int unsigned FW_WORD_LIMIT = 64;
   localparam int FW_NONE = -100;
 
@@ -832,17 +832,17 @@ module tb_top;
   endfunction
 
   // An open word holds the collar in transparent mode, which serves the engine,
-  // until W2. Every other collar of the stream may drop engine accesses from the
-  // fence, and must within FW_SLACK cycles of it or of the end of the word.
+  // up to W2, and the collar drops from the next cycle. Every other collar of the
+  // stream may drop engine accesses from the fence, and must within FW_SLACK
+  // cycles, which leaves room for the registered stop of a word before its W1.
   function automatic fw_state_e fw_collar(int k);
-    longint word_end;
     if (fw_fence_at < 0) return FW_SERVED;
     if (fw_lift_at >= 0) return cycle <= fw_lift_at + FW_SLACK ? FW_EITHER : FW_SERVED;
     if (fw_word[k] == WORD_W1 || fw_word[k] == WORD_R2) return FW_SERVED;
-    if (fw_word[k] == WORD_DONE && fw_w2[k] == cycle) return FW_SERVED;
-    word_end = fw_fence_at;
-    if (fw_w2[k] > word_end) word_end = fw_w2[k];
-    return cycle <= word_end + FW_SLACK ? FW_EITHER : FW_DROPPED;
+    if (fw_word[k] == WORD_DONE && fw_w2[k] >= fw_fence_at) begin
+      return fw_w2[k] == cycle ? FW_SERVED : FW_DROPPED;
+    end
+    return cycle <= fw_fence_at + FW_SLACK ? FW_EITHER : FW_DROPPED;
   endfunction
 
   // Wait out the edge only while armed, because a timed wait in every cycle slows
