@@ -210,9 +210,7 @@ Offset 0 is a clear that, alone, would make the output fall in the cycle in
 which the raise makes it rise, so the set wins there. A calibration run of the
 same case measures how many cycles after the start each output rises and how
 many cycles after the end of its write each output falls, and the later runs
-check that every write fell where it was planned. The specification gives no
-order for an ``EVENT`` bit set and cleared in one cycle, so that bit is not
-compared at offset 0.
+check that every write fell where it was planned.
 
 For a fence during a transparent word the testbench follows the tester's ops
 on both macros of the stream at the macro ports (R1, W1 of ``~D``, R2 reading
@@ -221,10 +219,12 @@ on it fails on a new word of the tester on the stream, on a W1 more than one
 cycle after the fence and on a word left between W1 and W2, and it reads the
 row back through the macro model's backdoor. The traffic generators of the two
 macros take the collar's state from this monitor. A collar serves the engine
-before the fence and while the tester's word runs on. For three cycles after
-the fence, or after W2 of a word that ran on, it may serve or drop, and from
-then on it must drop (reads of zero and no write reaching the macro). Writes
-are kept off the tester's rows, whose data the generators take from the model.
+before the fence and while the tester's word runs on, and drops from the cycle
+after W2 of that word (reads of zero and no write reaching the macro). Any
+other collar of the stream may serve or drop for two cycles after the fence,
+which leaves room for the registered stop of a word before its W1, and drops
+from then on. Writes are kept off the tester's rows, whose data the generators
+take from the model.
 
 Tests
 -----
