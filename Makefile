@@ -11,7 +11,7 @@ JOBS      ?= $(shell nproc)
 TEST_SKIP ?=
 FORMAL_SKIP ?=
 
-.PHONY: all lint test elab synth formal model mutants coverage ci clean
+.PHONY: all lint test elab synth pnr formal model mutants coverage ci clean
 
 all: lint test elab
 
@@ -20,6 +20,8 @@ lint:
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_top_small -F $(SMALL_F) lint/waivers.vlt
 	$(SLANG) --top $(TOP) -F $(RTL_F) --error-limit 50
 	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_collar_hist -F rtl/cmb_collar_hist.f lint/waivers.vlt
+	$(SLANG) --top cmb_collar_hist -F rtl/cmb_collar_hist.f --error-limit 50
 
 test:
 	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS) --skip $(TEST_SKIP)
@@ -33,6 +35,9 @@ elab:
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
 
+pnr:
+	$(MAKE) -f tools/pnr.mk BUILD=$(BUILD)/pnr
+
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --skip $(FORMAL_SKIP)
 
@@ -44,6 +49,11 @@ mutants:
 
 coverage:
 	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
+
+# synthesized small top: equivalence, the small top-level tests and the reset from X (outside CI)
+.PHONY: netlist
+netlist:
+	$(MAKE) -f tools/netlist.mk netlist BUILD=$(BUILD)/netlist
 
 # The top-level Verilator runs are made once, by coverage, and the bridge
 # liveness proof (about 14 minutes) is left to make formal, to keep CI near

@@ -295,6 +295,11 @@ Tests
    ``reset_small``           reduced configuration, ``rst_ni`` during the fuse
                              load and each POST wave and during a run,
                              ``trst_ni`` during POST
+   ``netlist_repair``        reduced configuration, stuck rows in a history and
+                             a Huffman macro found by POST, analyzed,
+                             repaired and retested, engine data through the
+                             remaps and traffic around them; it reaches into
+                             no design hierarchy and also runs on the netlist
    ``tt_regs``               ``TT_CTRL``, ``TT_LO``, ``TT_HI``, ``TT_STATUS``
                              and ``TT_COUNT`` reset and read back, range
                              refusals, read-only and unmapped offsets, no sweep
@@ -448,6 +453,63 @@ Tests
    ``slice_rotation``        the order of slice requests over the tables and
                              the streams with two streams live, a rewrite of
                              ``SLICE_PERIOD`` restarting the timer, period 0
+   ``qsc_start_free``        a START written at each of eight cycle offsets
+                             from the fall of the request of a run's window
+                             while a slice is due: the waiting run goes first
+                             up to one offset and the slice from it on, with a
+                             single switch, and every run ends as the model
+                             gives
+   ``slice_table_due``       a table test by ``ecc_ue_i`` and the slice timer
+                             falling due at ten offsets around one another
+                             while the handshake is busy: the table test goes
+                             before the slice of a stream without moving the
+                             rotation, one window serves the tables' own slice
+                             and the test; the same at eight offsets with the
+                             handshake free, where the order switches once
+   ``ecc_rotation``          a transparent pass by ``ecc_ue_i`` on macro 10,
+                             then correctable events that bring macros 2, 7
+                             and 14 to the threshold in one cycle: the passes
+                             follow in rotation from macro 11 (14, 2, 7) and
+                             the sweep goes on with macro 8, the counts clear
+   ``repair_spare_column``   a must-repair column on a history macro whose
+                             spare column has a stuck cell in row 700: the
+                             column test records it, the re-analysis adds
+                             spare row 0 for that row, the spare rows are
+                             tested, then apply and retest, the engine served
+                             by both; the same on a hash-head macro with the
+                             stuck cell in a row a fuse entry already serves,
+                             where the proposal stays as it was; two stuck
+                             spare column cells on a Huffman macro taking
+                             both spare rows, and three on a history macro,
+                             which is unrepairable and fences its stream
+   ``repair_spares_bad``     a must-repair column with the spare column bad
+                             in one row and both spare rows bad: on a history
+                             macro whose spare row 1 is bad only in the
+                             replaced column, the second re-analysis puts the
+                             row on spare row 1 instead of 0; on a Huffman macro
+                             the second re-analysis is unrepairable and every
+                             stream and the tables are fenced, with ``mce_o``,
+                             the ``job_retry_o`` pulses and ``irq_o``
+   ``tap_refuse``            over the TAP: a program write and a START during
+                             POST, ``REPAIR`` writes with an entry the fuse
+                             load would drop, during a run and after RELEASE,
+                             a START, program and ``MASK`` write during a run,
+                             ``TT_LO`` above ``TT_HI`` and ``TT_HI`` below
+                             ``TT_LO``, and the same writes taken when allowed
+   ``status_at_fail_end``    80 failing physical runs with TCK at ten clock
+                             periods and the first status capture of each run
+                             stepped in single clock cycles across its end,
+                             RUN_DONE never seen without RUN_FAIL
+   ``tt_unused_column``      exact passes over a history macro with stuck
+                             cells in physical bit ``W`` and no column entry,
+                             and over one with stuck cells in the column its
+                             column entry replaces: no check fails, the
+                             engine reads its data, a logical run is clean
+                             and a physical run finds the cells
+   ``tt_status_move``        ``TT_STATUS`` read every few cycles over sweep
+                             moves and moves to triggered macros: a macro
+                             newly under test is shown at the first or second
+                             word of its pass
    ========================= ===================================================
 
 The fault maps of ``bira_post`` are:
@@ -536,7 +598,10 @@ The following must be seen in a passing suite:
   verdict;
 * ``MCE``, the ``FENCE`` event and ``FENCE_CLR`` written at every offset from
   0 to 8 cycles after the raise of one unrepairable result, on a history and
-  a Huffman macro.
+  a Huffman macro;
+* a START accepted within two cycles of the fall of the quiesce
+  acknowledge, correctable events on three history macros in one cycle, and
+  a fail of the repair flow's spare column test in a macro row.
 
 Running
 -------
@@ -783,6 +848,55 @@ mutant holds the same value whenever it is read. A proof of this with a
 shadow register in the bridge harness was run once and is not part of
 ``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
 the pointer can reach the macro count).
+
+Netlist checks
+--------------
+
+``make netlist`` checks the synthesized netlist of ``cmb_top_small``, outside
+CI. The small top is synthesized against the ASAP7 slow-corner RVT libraries
+with registers kept in their polarity, and the netlist is proved equal to the
+RTL by the equivalence checker. The netlist then runs in the simulator of
+record with the kit's Verilog cell models and without specify blocks, so its
+registers start unknown.
+
+.. table::
+
+   ==================== ========================================================
+   check                pass condition
+   ==================== ========================================================
+   equivalence          the checker's verdict is equivalent and it exits 0; no
+                        answer or a time-out (1,800 s) fails
+   top-level cases      ``netlist_repair``, ``reset_small`` and ``tt_small``
+                        pass on the netlist, with the testbench built with
+                        ``CMB_NETLIST``
+   reset from X         every control output is known in every cycle from the
+                        second clock edge of the reset to 4,000 cycles after
+                        its release
+   ==================== ========================================================
+
+Under ``CMB_NETLIST`` the top-level testbench instantiates ``cmb_top_small``
+and leaves out the spare-row forces, the only references into the design. A
+case that asks for a force fails. The cover points are not bound.
+
+``dv/tb/tb_reset_x.sv`` holds every input but the resets at a fixed value,
+runs ``clk_i`` and ``tck_i`` and pulses ``rst_ni`` and ``trst_ni`` together
+for 16 cycles. Before the reset it fails if ``mem_ready_o``, ``fuse_req_o``
+and ``pready_o`` are all known, which would mean the run did not start from
+X. It checks ``mem_ready_o``, ``stream_fence_o``, ``mce_o``,
+``job_retry_o``, ``irq_o``, ``qsc_req_o``, ``qsc_streams_o``,
+``qsc_tables_o``, ``fuse_req_o``, ``pready_o``, ``pslverr_o``,
+``prdata_o``, ``tdo_o``, ``tdo_oe_o`` and the chip selects and write
+enables of every macro. It runs twice: with the fuse box silent, and with
+``+fuse_answer``, which answers every fuse request with a blank word so that
+POST runs over the macros and ``mem_ready_o`` rises within the 4,000 cycles.
+
+The routed netlists of the layout, ``cmb_top_small`` and the history collar
+``cmb_collar_hist``, are proved with the same script after the layout, each
+against the RTL of its own file list. The routed netlists of the first layout
+run were proved equal to the RTL they were built from, which predates the
+change that holds ``tdo_o`` low outside the shift states, in 31 s and 4 s.
+Against the current RTL the checker finds exactly that difference on
+``tdo_o``. Routed netlists are not simulated by a make target.
 
 Review cases
 ------------
