@@ -29,9 +29,9 @@ def suites(args):
     sim_tb = args.sim_tb
     build = args.build
     vl = args.verilator
-    # the suites start side by side, and the top-level suite and the unit
-    # builds under Verilator run longest, so they take every job and the
-    # short suites a quarter each
+    # the suites start side by side, and the top-level suite and the Verilator
+    # builds (units and the JTAG harness over the whole block) run longest, so
+    # they take every job and the short suites a quarter each
     top_jobs = str(args.jobs)
     jobs = str(max(1, args.jobs // 4))
     return [
@@ -46,7 +46,7 @@ def suites(args):
         ("top verilator", [sys.executable, "dv/run_tests.py", "--sim", "verilator",
                            "--verilator", vl, "--build", f"{build}/top_vl", "--jobs", top_jobs]),
         ("jtag", [sys.executable, "dv/run_jtag.py", "--verilator", vl, "--build", f"{build}/jtag",
-                  "--jobs", jobs]),
+                  "--jobs", top_jobs, "--build-timeout", "1800"]),
         ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb.split(" -f ")[0],
                        "--build", f"{build}/bira_maps"]),
     ]
