@@ -198,14 +198,19 @@ a table trigger makes a test of the tables due.
 Fault response
 --------------
 
-``cmb_fault`` registers each unrepairable result, from the analyzer's
-write of an ``ANA`` word or from the repair manager, and updates the fences
-in the next cycle, so a fence follows the result by two cycles. It acts on
-every result rather than on a change of the verdict, so a fence that
-software cleared comes back. The fenced history macros are added to the macros
-that the transparent tester passes over, and a collar under transparent
-test keeps its mode until the tester has left it at a word boundary, so the
-fence never cuts a word between its complement and its restore.
+The repair manager decides which words are unrepairable results, because it
+already does so for ``ORIGIN.UNREPAIRABLE``. For the macro under repair only
+the flow's outcome counts. The flow passes an unrepairable verdict on in the
+cycle of its ``ANA`` word, so the word of a repair run and the outcome it
+decides are one result. For every other macro an unseeded unrepairable word
+is a result. The repair manager registers one pulse per result, and
+``cmb_fault`` updates the fences in the next cycle, so a fence follows the
+result by two cycles. It acts on every result rather than on a change of the
+verdict, so a fence that software cleared comes back. The fenced history
+macros are added to the macros that the transparent tester passes over, and
+a collar under transparent test keeps its mode until the tester has left it
+at a word boundary, so the fence never cuts a word between its complement
+and its restore.
 
 Access and registers
 --------------------

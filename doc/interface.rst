@@ -899,34 +899,50 @@ while ``CTRL.LOCK`` is set and while its macro has a pending repair. Slices are 
 Fault response
 ~~~~~~~~~~~~~~
 
-An unrepairable result is an ``ANA`` word written with the unrepairable
-verdict, or a macro made unrepairable by the repair flow. Every such result
-counts, whatever the macro's verdict was before, so a fence cleared by
-software comes back with the next unrepairable result of a run or a pass.
+An unrepairable result is one of the following:
+
+- an ``ANA`` word written with the unrepairable verdict by a lane that was not
+  seeded, for a macro whose repair is not being carried out;
+- the end of a repair that makes its macro unrepairable.
+
+The ``ANA`` word of a run that a repair launched is no result by itself,
+because the repair decides for its macro. A repair that ends unrepairable on
+the verdict of its re-analysis or retest gives one result, in the cycle in
+which that ``ANA`` word is written. A repair that ends unrepairable on a new
+bad cell after two re-analyses gives its result within four cycles of the end
+of its last spare test. Every result counts, whatever the macro's verdict was
+before, so a fence cleared by software comes back with the next unrepairable
+result of a run, a pass or a repair. Each result gives exactly one fence set,
+one ``EVENT.FENCE`` and one raise of ``mce_o``, and results in the same cycle
+give one of each between them. ``ORIGIN.UNREPAIRABLE`` is set one cycle after
+the result.
+
 An unrepairable history macro fences its stream. An unrepairable hash-head
 or Huffman macro fences all eight streams. A fenced collar drops engine
 accesses, reads zero and flags them. March runs still test it, and the
 transparent tester passes over it. A fence raises ``mce_o``, which stays
 high until software clears it, sets ``EVENT.FENCE`` and pulses
 ``job_retry_o`` for each newly fenced stream, so that the job scheduler
-retries the in-flight job. A new unrepairable verdict on a stream that is
+retries the in-flight job. A new unrepairable result on a stream that is
 already fenced raises ``mce_o`` and the event again without a pulse. The
-fence and ``mce_o`` follow the unrepairable result by two cycles, and
-the block sets them at that point whatever software cleared in between. When
-a fence or ``mce_o`` set by the block meets a ``FENCE_CLR`` or ``MCE`` clear
-in the same cycle, the set wins. A stream cleared by software and fenced again
-by the block counts as newly fenced. ``job_retry_o`` pulses only after
-``mem_ready_o`` has risen, because no job runs before it, and it pulses also
-for a stream fenced inside a window, where the job scheduler has no job in
-flight to retry. A history macro
-under transparent test is fenced only when the tester has left it at the end
-of its word, which the fence makes the tester reach. ``FENCE``, ``mce_o`` and
-the pulse do not wait for it. An unrepairable table macro also fences every hash-head and
-Huffman collar, and ``FENCE`` then reads 8'hFF. A ``FENCE_CLR`` write that
-clears any stream lifts the table fence. Fences and ``mce_o`` are lost with
-``rst_ni``. With
-``post_en_i`` low, software can restore saved fences through ``FENCE_SET``
-before it writes RELEASE.
+fence, ``mce_o`` and ``job_retry_o`` follow the unrepairable result by two
+cycles, and the block sets them at that point whatever software cleared in
+between. A ``FENCE_CLR`` or ``MCE`` clear in any later cycle stays in effect
+until the next result. When a fence or ``mce_o`` set by the block meets a
+``FENCE_CLR`` or ``MCE`` clear in the same cycle, the set wins. A stream
+cleared by software and fenced again by the block counts as newly fenced.
+``job_retry_o`` pulses only after ``mem_ready_o`` has risen, because no job
+runs before it, and it pulses also for a stream fenced inside a window,
+where the job scheduler has no job in flight to retry.
+
+A history macro under transparent test is fenced only when the tester has
+left it at the end of its word, which the fence makes the tester reach.
+``FENCE``, ``mce_o`` and the pulse do not wait for it. An unrepairable table
+macro also fences every hash-head and Huffman collar, and ``FENCE`` then
+reads 8'hFF. A ``FENCE_CLR`` write that clears any stream lifts the table
+fence. Fences and ``mce_o`` are lost with ``rst_ni``. With ``post_en_i``
+low, software can restore saved fences through ``FENCE_SET`` before it
+writes RELEASE.
 
 .. table::
 

@@ -3,25 +3,22 @@ module cmb_fault #(
     localparam int unsigned NM = cmb_pkg::num_macros(CFG),
     localparam int unsigned NS = cmb_pkg::NUM_STREAMS_MAX
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  cmb_pkg::cmb_ana_t [NM-1:0] ana_i,
-    input  logic              [NM-1:0] ana_we_i,
-    input  logic              [NM-1:0] ana_seeded_i,
-    input  logic              [NM-1:0] rep_unrep_i,
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic [NM-1:0] unrepairable_i,
     // register writes
-    input  logic                       fence_set_we_i,
-    input  logic              [NS-1:0] fence_set_i,
-    input  logic                       fence_clr_we_i,
-    input  logic              [NS-1:0] fence_clr_i,
-    input  logic                       mce_clr_i,
-    input  logic                       mem_ready_i,
+    input  logic          fence_set_we_i,
+    input  logic [NS-1:0] fence_set_i,
+    input  logic          fence_clr_we_i,
+    input  logic [NS-1:0] fence_clr_i,
+    input  logic          mce_clr_i,
+    input  logic          mem_ready_i,
     // fences and errors
-    output logic              [NS-1:0] fence_o,
-    output logic              [NM-1:0] macro_fenced_o,
-    output logic                       mce_o,
-    output logic              [NS-1:0] job_retry_o,
-    output logic                       fence_evt_o
+    output logic [NS-1:0] fence_o,
+    output logic [NM-1:0] macro_fenced_o,
+    output logic          mce_o,
+    output logic [NS-1:0] job_retry_o,
+    output logic          fence_evt_o
 );
 
   import cmb_pkg::*;
@@ -29,28 +26,6 @@ module cmb_fault #(
   localparam int unsigned NH = CFG.num_hist;
   localparam int unsigned NUM_STREAMS = num_streams(CFG);
   localparam logic [NS-1:0] STREAMS = NS'((1 << NUM_STREAMS) - 1);
-
-  // unrepairable results
-  // Every written verdict counts, not only a change of it, so that a fence cleared by software
-  // comes back with the next unrepairable run or pass. A lane seeded with a pending repair is left
-  // out, because the seeded lines may be what leaves no solution.
-  logic [NM-1:0] unrepairable;
-  logic [NM-1:0] hit_q;
-
-  always_comb begin
-    for (int unsigned m = 0; m < NM; m++) begin
-      unrepairable[m] = (ana_we_i[m] && !ana_seeded_i[m] &&
-          (ana_i[m].verdict == VERDICT_UNREPAIRABLE)) || rep_unrep_i[m];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit_q <= '0;
-    end else begin
-      hit_q <= unrepairable;
-    end
-  end
 
   // streams the block fences
   logic [NS-1:0] hist_hit;
@@ -61,8 +36,8 @@ module cmb_fault #(
     hist_hit  = '0;
     table_hit = 1'b0;
     for (int unsigned m = 0; m < NM; m++) begin
-      if (m < NH) hist_hit[m/2] = hist_hit[m/2] | hit_q[m];
-      else table_hit = table_hit | hit_q[m];
+      if (m < NH) hist_hit[m/2] = hist_hit[m/2] | unrepairable_i[m];
+      else table_hit = table_hit | unrepairable_i[m];
     end
     block_set = table_hit ? STREAMS : hist_hit;
   end

@@ -93,6 +93,7 @@ module cmb_repair #(
   logic [NM-1:0] row0_field_q;
   logic [NM-1:0] row1_field_q;
   logic [NM-1:0] col_field_q;
+  logic [NM-1:0] unrepairable_result;
   logic [NM-1:0] unrepairable_q;
   logic [NM-1:0] unrepairable_evt_q;
   logic repair_evt_q;
@@ -344,25 +345,35 @@ module cmb_repair #(
     end
   end
 
-  // unrepairable macros and events
+  // unrepairable results
+  // The flow decides for its own macro, so the ANA word of a repair run is no result of its own
+  // and an outcome is counted once. Every other unrepairable word counts, not only a change of
+  // the verdict, so that a fence cleared by software comes back. A seeded lane is left out,
+  // because the seeded lines may be what leaves no solution.
+  always_comb begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      if (owned[m]) begin
+        unrepairable_result[m] = flow_unrepairable;
+      end else begin
+        unrepairable_result[m] = ana_we_i[m] && !ana_seeded_i[m] &&
+            ana_i[m].verdict == VERDICT_UNREPAIRABLE;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unrepairable_q     <= '0;
       unrepairable_evt_q <= '0;
       repair_evt_q       <= 1'b0;
     end else begin
-      repair_evt_q <= flow_apply;
+      repair_evt_q       <= flow_apply;
+      unrepairable_evt_q <= unrepairable_result;
       for (int unsigned m = 0; m < NM; m++) begin
-        unrepairable_evt_q[m] <= owned[m] && flow_unrepairable;
-        if (owned[m]) begin
-          if (flow_unrepairable) begin
-            unrepairable_q[m] <= 1'b1;
-          end else if (flow_repaired) begin
-            unrepairable_q[m] <= 1'b0;
-          end
-        end else if (ana_we_i[m] && !ana_seeded_i[m] &&
-                     ana_i[m].verdict == VERDICT_UNREPAIRABLE) begin
+        if (unrepairable_result[m]) begin
           unrepairable_q[m] <= 1'b1;
+        end else if (owned[m] && flow_repaired) begin
+          unrepairable_q[m] <= 1'b0;
         end
       end
     end
@@ -482,9 +493,6 @@ module cmb_repair #(
   a_repair_evt_in_flow :
   assert property (repair_evt_o |-> $past(flow_busy));
 
-  a_one_unrepairable :
-  assert property ($onehot0(unrepairable_o));
-
   a_defect_of_flow_macro :
   assert property (defect_we_o |-> rep_busy_o && defect_macro_o == MACRO_IDX_W'(flow_macro));
 
@@ -494,6 +502,9 @@ module cmb_repair #(
 
     a_unrepairable_not_pending :
     assert property (unrepairable_o[m] |-> !pending_o[m] && origin_o[m].unrepairable);
+
+    a_repair_run_no_result :
+    assert property (owned[m] && !flow_unrepairable |=> !unrepairable_o[m]);
 
     a_pend_only_when_pending :
     assert property (!pending_o[m] || owned[m] |=> pend_o[m] == '0);

@@ -366,6 +366,7 @@ module cmb_repair_flow #(
           end
         end
 
+        // the defect write of a last spare test lands while the flow still owns the macro
         FLOW_UNREP: begin
           state_q <= FLOW_IDLE;
         end
@@ -378,16 +379,20 @@ module cmb_repair_flow #(
   end
 
   // commands to the repair state
+  // An unrepairable verdict is passed on in the cycle of its ANA word, so that the fence follows
+  // the word of a repair run by the same two cycles as that of any other run.
+  logic verdict_in;
+
+  assign verdict_in = (state_q == FLOW_VERDICT) && cur_ana_we;
   assign busy_o = state_q != FLOW_IDLE;
   assign macro_o = macro_q;
-  assign take_o = (state_q == FLOW_VERDICT) && cur_ana_we && cur_verdict == VERDICT_REPAIR &&
+  assign take_o = verdict_in && cur_verdict == VERDICT_REPAIR &&
       (step_q == STEP_REANALYSIS || !second_round_q);
-  assign drop_o = (state_q == FLOW_VERDICT) && cur_ana_we && cur_verdict == VERDICT_CLEAN &&
-      step_q == STEP_REANALYSIS;
-  assign repaired_o = (state_q == FLOW_VERDICT) && cur_ana_we && cur_verdict == VERDICT_CLEAN &&
-      step_q == STEP_RETEST;
+  assign drop_o = verdict_in && cur_verdict == VERDICT_CLEAN && step_q == STEP_REANALYSIS;
+  assign repaired_o = verdict_in && cur_verdict == VERDICT_CLEAN && step_q == STEP_RETEST;
   assign apply_o = state_q == FLOW_APPLY;
-  assign unrepairable_o = state_q == FLOW_UNREP;
+  assign unrepairable_o = (verdict_in && cur_verdict != VERDICT_CLEAN && !take_o) ||
+      (state_q == FLOW_SPARE_END && found_q && 32'(reanalyses_q) == MAX_REANALYSES);
 
   assign run_req_o      = state_q == FLOW_REQ;
   assign run_o          = run_q;
@@ -520,6 +525,12 @@ module cmb_repair_flow #(
 
   a_ack_only_when_requested :
   assert property (run_ack_i |-> run_req_o);
+
+  a_one_command :
+  assert property ($onehot0({take_o, drop_o, repaired_o, apply_o, unrepairable_o}));
+
+  a_unrepairable_ends :
+  assert property (unrepairable_o |=> state_q == FLOW_UNREP);
 
   a_run_of_macro :
   assert property (run_req_o |-> run_o.mask == MAX_MACROS'(1) << macro_q);

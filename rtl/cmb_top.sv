@@ -629,10 +629,7 @@ module cmb_top
   ) u_fault (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .ana_i         (ana),
-      .ana_we_i      (ana_we),
-      .ana_seeded_i  (ana_seeded),
-      .rep_unrep_i   (rep_unrep),
+      .unrepairable_i(rep_unrep),
       .fence_set_we_i(regs_sw.fence_set_we),
       .fence_set_i   (regs_sw.fence_set),
       .fence_clr_we_i(regs_sw.fence_clr_we),

@@ -12,35 +12,29 @@ module tb;
   localparam int unsigned NS = NUM_STREAMS_MAX;
   localparam int unsigned STREAM_COUNT = num_streams(CFG);
   localparam logic [NS-1:0] ALL_STREAMS = NS'((1 << STREAM_COUNT) - 1);
-  localparam int unsigned FENCE_LATENCY = 2;
+  localparam int unsigned FENCE_LATENCY = 1;
   localparam int unsigned RANDOM_CYCLES = 40000;
 
-  logic              clk;
-  logic              rst_n;
-  cmb_ana_t [NM-1:0] ana;
-  logic     [NM-1:0] ana_we;
-  logic     [NM-1:0] ana_seeded;
-  logic     [NM-1:0] rep_unrep;
-  logic              fence_set_we;
-  logic     [NS-1:0] fence_set;
-  logic              fence_clr_we;
-  logic     [NS-1:0] fence_clr;
-  logic              mce_clr;
-  logic     [NS-1:0] fence;
-  logic     [NM-1:0] macro_fenced;
-  logic              mce;
-  logic     [NS-1:0] job_retry;
-  logic              fence_evt;
+  logic          clk;
+  logic          rst_n;
+  logic [NM-1:0] unrep;
+  logic          fence_set_we;
+  logic [NS-1:0] fence_set;
+  logic          fence_clr_we;
+  logic [NS-1:0] fence_clr;
+  logic          mce_clr;
+  logic [NS-1:0] fence;
+  logic [NM-1:0] macro_fenced;
+  logic          mce;
+  logic [NS-1:0] job_retry;
+  logic          fence_evt;
 
   cmb_fault #(
       .CFG(CFG)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .ana_i         (ana),
-      .ana_we_i      (ana_we),
-      .ana_seeded_i  (ana_seeded),
-      .rep_unrep_i   (rep_unrep),
+      .unrepairable_i(unrep),
       .fence_set_we_i(fence_set_we),
       .fence_set_i   (fence_set),
       .fence_clr_we_i(fence_clr_we),
@@ -57,17 +51,15 @@ module tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  int            errors = 0;
+  int errors = 0;
 
   // results are one-cycle pulses, set at a negedge and dropped just after the posedge
   always @(posedge clk) begin
     #1;
-    ana_we     = '0;
-    ana_seeded = '0;
-    rep_unrep  = '0;
+    unrep = '0;
   end
 
-  // reference model, two stages from an unrepairable result to the fence
+  // reference model, one stage from an unrepairable result to the fence
   logic [NS-1:0] model_request;
   logic          model_table_request;
   logic [NS-1:0] model_fence;
@@ -88,19 +80,10 @@ module tb;
       model_retry         = '0;
       model_evt           = 1'b0;
     end else begin
-      set                 = fence_set_we ? (fence_set & ALL_STREAMS) : '0;
-      clr                 = fence_clr_we ? (fence_clr & ALL_STREAMS) : '0;
-      model_retry         = model_request & ~model_fence;
-      model_evt           = (model_request != '0);
-      model_mce           = (model_mce && !mce_clr) || (model_request != '0);
-      model_fence         = (model_fence & ~clr) | set | model_request;
-      model_table         = model_table_request || (model_table && clr == '0);
-
       model_request       = '0;
       model_table_request = 1'b0;
       for (int m = 0; m < NM; m++) begin
-        if ((ana_we[m] && !ana_seeded[m] && ana[m].verdict == VERDICT_UNREPAIRABLE) ||
-            rep_unrep[m]) begin
+        if (unrep[m]) begin
           if (m < NH) begin
             model_request[m/2] = 1'b1;
           end else begin
@@ -109,6 +92,14 @@ module tb;
           end
         end
       end
+
+      set         = fence_set_we ? (fence_set & ALL_STREAMS) : '0;
+      clr         = fence_clr_we ? (fence_clr & ALL_STREAMS) : '0;
+      model_retry = model_request & ~model_fence;
+      model_evt   = (model_request != '0);
+      model_mce   = (model_mce && !mce_clr) || (model_request != '0);
+      model_fence = (model_fence & ~clr) | set | model_request;
+      model_table = model_table_request || (model_table && clr == '0);
     end
   end
 
@@ -160,22 +151,9 @@ module tb;
     mce_clr      = 1'b0;
   endtask
 
-  // a result word written by the analyzer, seeded when its lane held a pending repair
-  task automatic set_verdict(int m, cmb_verdict_e verdict, bit seeded = 1'b0);
-    ana[m].verdict    = verdict;
-    ana[m].overflow   = 1'($urandom());
-    ana[m].new_spares = 2'($urandom());
-    ana_we[m]         = 1'b1;
-    ana_seeded[m]     = seeded;
-  endtask
-
-  // a change of the word without its write strobe, which the fault response must not see
-  task automatic change_verdict(int m, cmb_verdict_e verdict);
-    ana[m].verdict = verdict;
-  endtask
-
-  task automatic repair_unrepairable(int m);
-    rep_unrep[m] = 1'b1;
+  // one unrepairable result of a macro, from the analyzer or the repair flow
+  task automatic result(int m);
+    unrep[m] = 1'b1;
   endtask
 
   task automatic apply_reset();
@@ -184,7 +162,6 @@ module tb;
     #1;
     check_reset_values("in reset");
     @(negedge clk);
-    for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
     idle_inputs();
     @(negedge clk);
     rst_n = 1'b1;
@@ -285,10 +262,10 @@ module tb;
     wait_cycles(3);
     expect_state("after reset", '0, 1'b0, 1'b0, '0, 0);
 
-    // a history macro fences its stream within two cycles
+    // a history macro fences its stream in the next cycle
     h = pick_hist();
     @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE);
+    result(h);
     repeat (FENCE_LATENCY - 1) begin
       @(negedge clk);
       if (fence != '0) begin
@@ -308,110 +285,71 @@ module tb;
     // a clear holds until the next result, and mce stays until cleared
     write_clr(stream_bit(h));
     wait_cycles(20);
-    expect_state("cleared, verdict kept", '0, 1'b0, 1'b1, '0, 0);
+    expect_state("cleared, result kept", '0, 1'b0, 1'b1, '0, 0);
     write_mce_clr();
     wait_cycles(2);
     expect_state("mce cleared", '0, 1'b0, 1'b0, '0, 0);
 
-    // the same unrepairable verdict written again fences again
+    // every new result fences again
     @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE);
+    result(h);
     wait_cycles(5);
-    expect_state("same verdict again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    expect_state("second result", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
     write_clr(stream_bit(h));
     write_mce_clr();
     @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE);
+    result(h);
     wait_cycles(5);
-    expect_state("same verdict a third time", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
+    expect_state("third result", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
 
-    // a word that changes without its write strobe is not a result
-    write_clr(stream_bit(h));
-    write_mce_clr();
-    @(negedge clk);
-    change_verdict(h, VERDICT_NONE);
-    @(negedge clk);
-    change_verdict(h, VERDICT_UNREPAIRABLE);
-    wait_cycles(5);
-    expect_state("word changed without a write", '0, 1'b0, 1'b0, '0, 0);
-
-    // a macro made unrepairable by the repair flow, with the same latency
-    @(negedge clk);
-    repair_unrepairable(h);
-    @(negedge clk);
-    if (fence != '0) begin
-      $error("repair-flow fence before its latency");
-      errors++;
+    // one result is one event, whatever software clears after it
+    for (int offset = 0; offset < 4; offset++) begin
+      write_clr('1);
+      write_mce_clr();
+      clear_counts();
+      @(negedge clk);
+      result(h);
+      repeat (offset) @(negedge clk);
+      fence_clr_we = 1'b1;
+      fence_clr    = stream_bit(h);
+      mce_clr      = 1'b1;
+      @(negedge clk);
+      idle_inputs();
+      wait_cycles(5);
+      if (evt_count != 1) begin
+        $error("clear %0d cycles after a result: %0d fence events", offset, evt_count);
+        errors++;
+      end
+      if (offset >= FENCE_LATENCY && (mce || fence != '0)) begin
+        $error("clear %0d cycles after a result: fence %02h mce %b raised again", offset, fence,
+               mce);
+        errors++;
+      end
     end
-    @(negedge clk);
-    if (fence !== stream_bit(h) || job_retry !== stream_bit(h) || !fence_evt || !mce) begin
-      $error("repair-flow fence: fence %02h retry %02h event %b mce %b", fence, job_retry,
-             fence_evt, mce);
-      errors++;
-    end
-    wait_cycles(5);
-    expect_state("repair flow", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
-    write_clr(stream_bit(h));
-    write_mce_clr();
-    @(negedge clk);
-    repair_unrepairable(h);
-    wait_cycles(5);
-    expect_state("repair flow again", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
 
     // the other bank of a fenced stream raises mce without a retry
+    write_clr('1);
+    write_mce_clr();
+    @(negedge clk);
+    result(h);
+    wait_cycles(5);
+    clear_counts();
     if (NH > 1) begin
       other = h ^ 1;
       if (other >= NH) other = h - 1;
       write_mce_clr();
       @(negedge clk);
-      set_verdict(other, VERDICT_UNREPAIRABLE);
+      result(other);
       wait_cycles(5);
       expect_state("second bank", stream_bit(h) | stream_bit(other), 1'b0, 1'b1, stream_bit(other
                    ) & ~stream_bit(h), 1);
-      set_verdict(other, VERDICT_NONE);
     end
 
-    // a seeded lane that ends unrepairable is no result, and the next unseeded one is
+    // no result, no fence
     write_clr('1);
     write_mce_clr();
-    h = pick_hist();
-    @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE, 1'b1);
-    wait_cycles(5);
-    expect_state("seeded unrepairable", '0, 1'b0, 1'b0, '0, 0);
-    @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE);
-    wait_cycles(5);
-    expect_state("unseeded after seeded", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
-    write_clr('1);
-    write_mce_clr();
-
-    // a repair-flow result in the cycle of a seeded write still counts
-    @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE, 1'b1);
-    repair_unrepairable(h);
-    wait_cycles(5);
-    expect_state("repair flow beside seeded", stream_bit(h), 1'b0, 1'b1, stream_bit(h), 1);
-    write_clr('1);
-    write_mce_clr();
-
-    // a seeded table macro fences nothing either
-    if (NM > NH) begin
-      @(negedge clk);
-      set_verdict(pick_table(), VERDICT_UNREPAIRABLE, 1'b1);
-      wait_cycles(5);
-      expect_state("seeded table macro", '0, 1'b0, 1'b0, '0, 0);
-    end
-
-    // clean and repairable verdicts do nothing
-    write_clr('1);
-    write_mce_clr();
-    for (int m = 0; m < NM; m++) begin
-      @(negedge clk);
-      set_verdict(m, ($urandom_range(0, 1) != 0) ? VERDICT_CLEAN : VERDICT_REPAIR);
-    end
-    wait_cycles(5);
-    expect_state("clean and repairable", '0, 1'b0, 1'b0, '0, 0);
+    wait_cycles(20);
+    expect_state("no result", '0, 1'b0, 1'b0, '0, 0);
 
     // software fences carry no retry, event or mce, and only existing streams take them
     sw_fences = NS'($urandom()) | NS'(1);
@@ -428,37 +366,55 @@ module tb;
 
     // a table macro fences every stream and its own class
     if (NM > NH) begin
-      for (int m = 0; m < NM; m++) begin
-        @(negedge clk);
-        set_verdict(m, VERDICT_NONE);
-      end
       wait_cycles(3);
       h = pick_hist();
       write_set(stream_bit(h));
       clear_counts();
       t = pick_table();
       @(negedge clk);
-      set_verdict(t, VERDICT_UNREPAIRABLE);
+      result(t);
       wait_cycles(5);
       expect_state("table fence", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS & ~stream_bit(h), 1);
 
-      // the same table verdict after a clear fences every stream again
+      // the next result of a table macro after a clear fences every stream again
       write_clr(ALL_STREAMS);
       write_mce_clr();
       wait_cycles(2);
       expect_state("table fence cleared by software", '0, 1'b0, 1'b0, '0, 0);
       @(negedge clk);
-      set_verdict(t, VERDICT_UNREPAIRABLE);
+      result(t);
       wait_cycles(5);
-      expect_state("same table verdict again", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS, 1);
+      expect_state("table result again", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS, 1);
 
-      // a table macro made unrepairable by the repair flow
+      // one table result with clears in the cycles after it
+      for (int offset = 0; offset < 4; offset++) begin
+        write_clr(ALL_STREAMS);
+        write_mce_clr();
+        clear_counts();
+        @(negedge clk);
+        result(t);
+        repeat (offset) @(negedge clk);
+        fence_clr_we = 1'b1;
+        fence_clr    = ALL_STREAMS;
+        mce_clr      = 1'b1;
+        @(negedge clk);
+        idle_inputs();
+        wait_cycles(5);
+        if (evt_count != 1) begin
+          $error("clear %0d cycles after a table result: %0d fence events", offset, evt_count);
+          errors++;
+        end
+        if (offset >= FENCE_LATENCY && (mce || fence != '0 || macro_fenced != '0)) begin
+          $error("clear %0d cycles after a table result: fence %02h mce %b raised again", offset,
+                 fence, mce);
+          errors++;
+        end
+      end
       write_clr(ALL_STREAMS);
       write_mce_clr();
       @(negedge clk);
-      repair_unrepairable(pick_table());
+      result(t);
       wait_cycles(5);
-      expect_state("table by the repair flow", ALL_STREAMS, 1'b1, 1'b1, ALL_STREAMS, 1);
       write_set(stream_bit(h));
       clear_counts();
 
@@ -477,14 +433,13 @@ module tb;
 
     // two streams in one cycle give one event
     if (STREAM_COUNT > 1) begin
-      for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
       wait_cycles(3);
       h = pick_hist();
       other = (h + 2 + 2 * $urandom_range(0, STREAM_COUNT - 2)) % (2 * STREAM_COUNT);
       if (other >= NH) other = other - 2;
       @(negedge clk);
-      set_verdict(h, VERDICT_UNREPAIRABLE);
-      set_verdict(other, VERDICT_UNREPAIRABLE);
+      result(h);
+      result(other);
       wait_cycles(5);
       expect_state("two streams", stream_bit(h) | stream_bit(other), 1'b0, 1'b1, stream_bit(h
                    ) | stream_bit(other), 1);
@@ -495,8 +450,7 @@ module tb;
     h = pick_hist();
     write_set(stream_bit(h));
     @(negedge clk);
-    set_verdict(h, VERDICT_UNREPAIRABLE);
-    @(negedge clk);
+    result(h);
     fence_clr_we = 1'b1;
     fence_clr    = stream_bit(h);
     mce_clr      = 1'b1;
@@ -511,7 +465,6 @@ module tb;
     #1 check_reset_values("asynchronous reset");
     @(negedge clk);
     rst_n = 1'b1;
-    for (int m = 0; m < NM; m++) set_verdict(m, VERDICT_NONE);
     clear_counts();
     wait_cycles(3);
     expect_state("after reset", '0, 1'b0, 1'b0, '0, 0);
@@ -534,9 +487,7 @@ module tb;
       idle_inputs();
       for (int m = 0; m < NM; m++) begin
         roll = $urandom_range(0, 999);
-        if (roll < 20) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)), 1'($urandom()));
-        else if (roll < 30) change_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
-        else if (roll < 33) repair_unrepairable(m);
+        if (roll < 12) result(m);
       end
       roll = $urandom_range(0, 99);
       if (roll < 4) begin
@@ -561,10 +512,8 @@ module tb;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    rst_n = 1'b1;
-    for (int m = 0; m < NM; m++) set_verdict(m, cmb_verdict_e'($urandom_range(0, 3)));
-    rep_unrep           = NM'($urandom());
-    ana_seeded          = NM'($urandom());
+    rst_n               = 1'b1;
+    unrep               = NM'($urandom());
     fence_set_we        = 1'($urandom());
     fence_set           = NS'($urandom());
     fence_clr_we        = 1'($urandom());

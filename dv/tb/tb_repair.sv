@@ -418,6 +418,7 @@ module tb;
   int unsigned now;
   int unsigned seen_repairs;
   int unsigned seen_unrep;
+  int unsigned seen_ana_unrep;
   int unsigned seen_defect_writes;
   logic        busy_prev;
   int unsigned total_flows = 0;
@@ -548,19 +549,31 @@ module tb;
     errors++;
   endtask
 
+  // unseeded unrepairable words of macros not under repair, due as results a cycle later
+  logic [NM-1:0] ana_result_q;
+
+  always @(posedge clk) begin
+    for (int m = 0; m < int'(NM); m++) begin
+      ana_result_q[m] <= rst_n && ana_we[m] && !ana_seeded[m] &&
+          ana[m].verdict == VERDICT_UNREPAIRABLE && m != flow_macro;
+    end
+  end
+
   // event monitor
   always @(negedge clk) begin
     if (!rst_n) begin
       busy_prev = 1'b0;
     end else begin
       if (repair_evt) seen_repairs++;
-      if ($countones(unrep) > 1) fail("two unrepairable pulses in one cycle");
       for (int m = 0; m < int'(NM); m++) begin
-        if (unrep[m]) begin
-          seen_unrep++;
-          if (m != flow_macro) begin
-            fail($sformatf("unrepairable pulse for macro %0d outside its repair", m));
-          end
+        if (m == flow_macro) begin
+          if (unrep[m]) seen_unrep++;
+        end else if (unrep[m] && !ana_result_q[m]) begin
+          fail($sformatf("unrepairable pulse for macro %0d with no result", m));
+        end else if (!unrep[m] && ana_result_q[m]) begin
+          fail($sformatf("unrepairable verdict of macro %0d gave no pulse", m));
+        end else if (unrep[m]) begin
+          seen_ana_unrep++;
         end
       end
       if (defect_we) begin
@@ -608,6 +621,7 @@ module tb;
     have_prev          = 0;
     seen_repairs       = 0;
     seen_unrep         = 0;
+    seen_ana_unrep     = 0;
     seen_defect_writes = 0;
     m_repairs          = 0;
     m_unrep_total      = 0;
@@ -973,7 +987,8 @@ module tb;
     check_macro(m, "repair end");
   endtask
 
-  task automatic expect_unrep(input int unsigned m, output bit ok);
+  // a result that follows a verdict comes in the cycle after its word, as an analyzer result does
+  task automatic expect_unrep(input int unsigned m, input bit at_verdict, output bit ok);
     int unsigned waited;
     ok     = 0;
     waited = 0;
@@ -983,6 +998,10 @@ module tb;
         fail($sformatf("macro %0d: not declared unrepairable", m));
         return;
       end
+    end
+    if (at_verdict && waited != 0) begin
+      fail($sformatf("macro %0d: unrepairable pulse %0d cycles after the verdict, expected 1", m,
+                     waited + 1));
     end
     if (pending[m] || !origin[m].unrepairable) begin
       fail($sformatf("macro %0d: unrepairable pulse with pending %0b, origin %0b", m, pending[m],
@@ -1078,7 +1097,7 @@ module tb;
           m_pend_v[m] = 1'b1;
           continue;
         end
-        expect_unrep(m, ok);
+        expect_unrep(m, 1'b1, ok);
         return;
       end
 
@@ -1087,7 +1106,7 @@ module tb;
         m_defect_writes++;
         defect_write_due = 1;
         if (reanalyses == 2) begin
-          expect_unrep(m, ok);
+          expect_unrep(m, 1'b0, ok);
           return;
         end
       end
@@ -1107,7 +1126,7 @@ module tb;
         expect_end(m, ok);
         return;
       end
-      expect_unrep(m, ok);
+      expect_unrep(m, 1'b1, ok);
       return;
     end
   endtask
@@ -1402,7 +1421,9 @@ module tb;
     check_all("repair after an unrepairable verdict");
     expect_final(1, state(1'b1, 2, 1'b0, 0, 1'b0, 0), 5'b00001,
                  "repair after an unrepairable verdict");
-    if (seen_unrep != 0) fail("unrepairable verdict: the analyzer's result was pulsed again");
+    if (seen_ana_unrep != 1) begin
+      fail($sformatf("unrepairable verdict: %0d pulses for one analyzer result", seen_ana_unrep));
+    end
 
     // a restore drops the pending repair and its mark
     load_fuses();
@@ -1474,6 +1495,21 @@ module tb;
     script_q.push_back(verdict_t'{VERDICT_UNREPAIRABLE, state(1'b1, 8, 1'b1, 9, 1'b1, 4)});
     run_repairs("unrepairable retest");
     check_all("unrepairable retest");
+    if (m_unrep_total != 2) fail("unrepairable retest: two repairs ended unrepairable");
+
+    // an unrepairable re-analysis is one result, the flow's, with the latency of any other
+    load_fuses();
+    f_row_bad[2][0] = cols_of(4, -1);
+    window = '1;
+    external_verdict(2, VERDICT_REPAIR, state(1'b1, 6, 1'b0, 0, 1'b0, 0));
+    script_q.push_back(verdict_t'{VERDICT_UNREPAIRABLE, m_remap[2]});
+    run_repairs("unrepairable re-analysis");
+    check_all("unrepairable re-analysis");
+    expect_final(2, '0, 5'b10000, "unrepairable re-analysis");
+    if (m_unrep_total != 1 || seen_ana_unrep != 0) begin
+      fail($sformatf("unrepairable re-analysis: %0d flow and %0d analyzer results", seen_unrep,
+                     seen_ana_unrep));
+    end
 
     // repairs held outside the window, pend_o and the verdict rules
     fuse_word[1] = make_word(1'b1, 5, 1'b0, 0, 1'b1, 2);
