@@ -799,13 +799,14 @@ pending repair in place, and an unrepairable verdict drops it.
 
 A pending repair is carried out inside a window that holds its macro, or,
 before ``mem_ready_o`` has risen, after the last POST wave or while no
-software run is active or waiting. Repairs are carried out one macro at a
-time, the lowest index first, in these steps. Each run of a step is an
-automatic run of March C- on the macro alone, launched within 8 cycles of
-the end of the previous run (the end of its analysis for an analyzed run).
-A repair therefore takes at most six runs: two spare tests, two
-re-analyses, and two retests when the second round needs no new spare test
-(each spare is tested once after reset).
+software run is active or waiting. A repair starts only when the collar of
+its macro is not in transparent mode. Repairs are carried out one macro at a
+time, the lowest index first among the macros ready to start, in these
+steps. Each run of a step is an automatic run of March C- on the macro
+alone, launched within 8 cycles of the end of the previous run (the end of
+its analysis for an analyzed run). A repair therefore takes at most six
+runs: two spare tests, two re-analyses, and two retests when the second
+round needs no new spare test (each spare is tested once after reset).
 
 #. Spare test. A spare is used by the pending repair when its entry is valid
    there and differs from the repair state. Every used spare that has not

@@ -413,6 +413,7 @@ module cmb_top
       .rec_i         (rec),
       .pending_o     (rep_pending),
       .window_i      (window),
+      .tt_busy_i     (tt_busy),
       .rep_busy_o    (rep_busy),
       .run_req_o     (rep_run_req),
       .run_o         (rep_run),
@@ -814,6 +815,9 @@ module cmb_top
     a_fenced_not_picked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      macro_fenced[h] && !tt_sel[h] |=> !tt_sel[h]);
+    a_no_remap_in_transparent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     tt_sel[h] || !tt_idle[h] |=> $stable(remap[h]));
   end
   for (genvar m = 0; m < NM; m++) begin : g_fence_checks
     a_fenced_mode :

@@ -43,6 +43,7 @@ module tb;
   cmb_fail_rec_t [         NM-1:0] rec;
   logic          [         NM-1:0] pending;
   logic          [         NM-1:0] window;
+  logic          [         NM-1:0] tt_busy;
   logic                            rep_busy;
   logic                            run_req;
   cmb_run_req_t                    run;
@@ -83,6 +84,7 @@ module tb;
       .rec_i         (rec),
       .pending_o     (pending),
       .window_i      (window),
+      .tt_busy_i     (tt_busy),
       .rep_busy_o    (rep_busy),
       .run_req_o     (run_req),
       .run_o         (run),
@@ -604,6 +606,7 @@ module tb;
     proposal     = '0;
     rec          = '0;
     window       = '0;
+    tt_busy      = '0;
     run_ack      = 1'b0;
     run_done     = 1'b0;
     restore_we   = 1'b0;
@@ -1138,7 +1141,9 @@ module tb;
     bit ok;
     for (int guard = 0; guard < 64; guard++) begin
       cand = -1;
-      for (int m = int'(NM) - 1; m >= 0; m--) if (m_pend_v[m] && window[m]) cand = m;
+      for (int m = int'(NM) - 1; m >= 0; m--) begin
+        if (m_pend_v[m] && window[m] && !tt_busy[m]) cand = m;
+      end
       if (cand < 0) begin
         repeat (12) begin
           tick();
@@ -1496,6 +1501,36 @@ module tb;
     run_repairs("unrepairable retest");
     check_all("unrepairable retest");
     if (m_unrep_total != 2) fail("unrepairable retest: two repairs ended unrepairable");
+
+    // a repair waits while its collar is in transparent mode, also one that needs no run before
+    // its apply, and a later macro goes first
+    load_fuses();
+    window = '1;
+    external_verdict(1, VERDICT_REPAIR, state(1'b1, 4, 1'b0, 0, 1'b0, 0));
+    run_repairs("spare rows tested");
+    window = '0;
+    external_verdict(1, VERDICT_REPAIR, state(1'b1, 4, 1'b1, 9, 1'b0, 0));
+    external_verdict(2, VERDICT_REPAIR, state(1'b0, 0, 1'b0, 0, 1'b1, 3));
+    tt_busy[1] = 1'b1;
+    tt_busy[2] = 1'b1;
+    window = '1;
+    for (int c = 0; c < 40; c++) begin
+      tick();
+      if (rep_busy || run_req || repair_evt) begin
+        fail("transparent mode: a repair started while its collar was in transparent mode");
+        break;
+      end
+    end
+    tt_busy[2] = 1'b0;
+    run_repairs("transparent mode, later macro");
+    if (!pending[1] || remap[1] != state(1'b1, 4, 1'b0, 0, 1'b0, 0)) begin
+      fail("transparent mode: macro 1 repaired while its collar was in transparent mode");
+    end
+    tt_busy[1] = 1'b0;
+    run_repairs("transparent mode left");
+    check_all("transparent mode left");
+    expect_final(1, state(1'b1, 4, 1'b1, 9, 1'b0, 0), 5'b00011, "transparent mode left");
+    if (flow_runs != 1) fail($sformatf("transparent mode left: %0d runs, expected 1", flow_runs));
 
     // an unrepairable re-analysis is one result, the flow's, with the latency of any other
     load_fuses();
