@@ -674,7 +674,8 @@ macro (2048 words) ends within 32,768 cycles.
    ======== ============== ====== =================================================
 
 A write to ``TT_LO`` or ``TT_HI`` takes effect at the start of the next
-pass. A write that would put ``TT_LO`` above ``TT_HI``, or ``TT_HI`` at or
+pass. While the tester moves from one macro to the next, ``TT_STATUS`` gives
+the macro it moves to and ``TT_LO`` as the word. A write that would put ``TT_LO`` above ``TT_HI``, or ``TT_HI`` at or
 above the history depth, is refused. ``EVENT`` bit 7 (``TT_FAIL``) is
 set by a transparent check fail and bit 8 (``TT_PASS``) when a pass ends.
 

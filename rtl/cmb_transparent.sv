@@ -119,7 +119,9 @@ module cmb_transparent #(
           end
         end
 
+        // the status word shows the first word of the next pass between macros
         ST_PICK: begin
+          word_q <= lo_i;
           if (!run_en) begin
             state_q <= ST_OFF;
           end else if (target_pending_q) begin
@@ -156,7 +158,8 @@ module cmb_transparent #(
             word_q <= word_q + 1'b1;
           end
           if (cur_idle) begin
-            sel_q <= '0;
+            sel_q  <= '0;
+            word_q <= lo_i;
             if (pass_done_q) begin
               macro_q <= next_macro(macro_q);
               state_q <= ST_PICK;

@@ -185,12 +185,17 @@ module tb_tt_sweep (
   // macro of each pass end, in order
   int pass_macros[$];
   int cycle;
+  logic [AW-1:0] lo_seen = '0;
 
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
       if (pass_evt) pass_macros.push_back(int'(macro));
       if (!$onehot0(sel)) fail("more than one collar in transparent mode");
+      if (active && sel == '0 && lo == lo_seen && word != lo) begin
+        fail($sformatf("word %0d shown between macros, expected the first word %0d", word, lo));
+      end
+      lo_seen = lo;
     end
   end
 
@@ -318,6 +323,14 @@ module tb_tt_sweep (
     wait_passes(2);
     expect_order("macro 3 blocked during its pass", '{0, 1});
     block = '0;
+
+    // a narrower range starts every pass at its first word
+    lo = AW'(2);
+    hi = AW'(5);
+    pass_macros.delete();
+    wait_passes(5);
+    lo = '0;
+    hi = AW'(DEPTH - 1);
 
     // clearing SWEEP stops at a word boundary
     sweep = 1'b0;
