@@ -74,6 +74,7 @@ module cmb_collar_1p #(
       .tt_addr_i   ('0),
       .tt_last_i   ('0),
       .tt_stop_i   (1'b0),
+      .tt_in_word_o(),
       .tt_idle_o   (),
       .tt_done_o   (),
       .tt_skip_o   (),

@@ -40,6 +40,7 @@ module cmb_collar_core #(
     input  logic                   [                 AW-1:0]          tt_addr_i,
     input  logic                   [                 AW-1:0]          tt_last_i,
     input  logic                                                      tt_stop_i,
+    output logic                                                      tt_in_word_o,
     output logic                                                      tt_idle_o,
     output logic                                                      tt_done_o,
     output logic                                                      tt_skip_o,
@@ -160,6 +161,7 @@ module cmb_collar_core #(
         .col_i      (remap_i.col),
         .hold_hit_o (hold_hit),
         .hold_o     (hold_data),
+        .in_word_o  (tt_in_word_o),
         .idle_o     (tt_idle_o),
         .done_o     (tt_done_o),
         .skip_o     (tt_skip_o),
@@ -168,18 +170,19 @@ module cmb_collar_core #(
     );
   end else begin : g_no_tt
     logic unused_tt;
-    assign unused_tt   = ^{tt_start_i, tt_addr_i, tt_last_i, tt_stop_i};
-    assign tt_rd_offer = 1'b0;
-    assign tt_wr_offer = 1'b0;
-    assign tt_addr     = '0;
-    assign tt_wdata    = '0;
-    assign hold_hit    = 1'b0;
-    assign hold_data   = '0;
-    assign tt_idle_o   = 1'b1;
-    assign tt_done_o   = 1'b0;
-    assign tt_skip_o   = 1'b0;
-    assign tt_fail_o   = 1'b0;
-    assign tt_rec_o    = '0;
+    assign unused_tt    = ^{tt_start_i, tt_addr_i, tt_last_i, tt_stop_i};
+    assign tt_rd_offer  = 1'b0;
+    assign tt_wr_offer  = 1'b0;
+    assign tt_addr      = '0;
+    assign tt_wdata     = '0;
+    assign hold_hit     = 1'b0;
+    assign hold_data    = '0;
+    assign tt_in_word_o = 1'b0;
+    assign tt_idle_o    = 1'b1;
+    assign tt_done_o    = 1'b0;
+    assign tt_skip_o    = 1'b0;
+    assign tt_fail_o    = 1'b0;
+    assign tt_rec_o     = '0;
   end
 
   // port mux

@@ -212,6 +212,7 @@ module cmb_top
   logic          [           HAW-1:0]                 tt_addr;
   logic          [           HAW-1:0]                 tt_last;
   logic          [            NH-1:0]                 tt_stop;
+  logic          [            NH-1:0]                 tt_in_word;
   logic          [            NH-1:0]                 tt_idle;
   logic          [            NH-1:0]                 tt_done;
   logic          [            NH-1:0]                 tt_skip;
@@ -531,13 +532,14 @@ module cmb_top
   );
 
   // collar modes
-  // A fenced history macro stays in transparent mode until the tester has left it at a word
-  // boundary, because the macro could otherwise keep the inverted word of the test.
+  // A fenced history macro stays in transparent mode while its word engine holds a word, because
+  // the macro could otherwise keep the inverted word of the test. It is fenced from the cycle
+  // after the word ends, while the tester still waits for the check of that word.
   always_comb begin
     for (int m = 0; m < NM; m++) begin
       if (march_mode[m] || !mem_ready) begin
         mode[m] = MODE_MARCH;
-      end else if (m < NH && tt_sel[m%NH]) begin
+      end else if (m < NH && tt_sel[m%NH] && !(macro_fenced[m] && !tt_in_word[m%NH])) begin
         mode[m] = MODE_TRANSP;
       end else if (macro_fenced[m]) begin
         mode[m] = MODE_FENCED;
@@ -691,6 +693,7 @@ module cmb_top
         .tt_addr_i  (tt_addr),
         .tt_last_i  (tt_last),
         .tt_stop_i  (tt_stop[i]),
+        .tt_in_word_o(tt_in_word[i]),
         .tt_idle_o  (tt_idle[i]),
         .tt_done_o  (tt_done[i]),
         .tt_skip_o  (tt_skip[i]),
@@ -815,6 +818,9 @@ module cmb_top
     a_fenced_not_picked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      macro_fenced[h] && !tt_sel[h] |=> !tt_sel[h]);
+    a_fenced_after_word :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     mode[h] == MODE_TRANSP && macro_fenced[h] |-> tt_in_word[h]);
     a_no_remap_in_transparent :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      tt_sel[h] || !tt_idle[h] |=> $stable(remap[h]));

@@ -23,6 +23,7 @@ module cmb_tt_word #(
     input  logic                   [cmb_pkg::COL_W-1:0] col_i,
     output logic                                        hold_hit_o,
     output logic                   [         WIDTH-1:0] hold_o,
+    output logic                                        in_word_o,
     output logic                                        idle_o,
     output logic                                        done_o,
     output logic                                        skip_o,
@@ -265,6 +266,7 @@ module cmb_tt_word #(
     end
   end
 
+  assign in_word_o = state_q != ST_IDLE;
   assign idle_o = (state_q == ST_IDLE) && !end_q[0] && !end_q[1] && !done_q;
   assign done_o = done_q;
   assign skip_o = done_q && done_skip_q;

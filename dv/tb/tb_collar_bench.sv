@@ -204,6 +204,7 @@ module tb_collar_bench #(
         .tt_addr_i  ('0),
         .tt_last_i  ('0),
         .tt_stop_i  (1'b0),
+        .tt_in_word_o(),
         .tt_idle_o  (tt_idle),
         .tt_done_o  (tt_done),
         .tt_skip_o  (tt_skip),

@@ -165,6 +165,7 @@ module tb_tt_bench #(
       .tt_addr_i  (tt_addr),
       .tt_last_i  (tt_last),
       .tt_stop_i  (tt_stop),
+      .tt_in_word_o(),
       .tt_idle_o  (tt_idle),
       .tt_done_o  (tt_done),
       .tt_skip_o  (tt_skip),

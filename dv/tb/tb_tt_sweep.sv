@@ -146,6 +146,7 @@ module tb_tt_sweep (
         .tt_addr_i  (tt_addr),
         .tt_last_i  (tt_last),
         .tt_stop_i  (tt_stop[i]),
+        .tt_in_word_o(),
         .tt_idle_o  (tt_idle[i]),
         .tt_done_o  (tt_done[i]),
         .tt_skip_o  (tt_skip[i]),

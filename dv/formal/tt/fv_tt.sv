@@ -109,6 +109,7 @@ module fv_tt #(
       .tt_addr_i  (tt_addr_i),
       .tt_last_i  (tt_last_i),
       .tt_stop_i  (tt_stop_i),
+      .tt_in_word_o(),
       .tt_idle_o  (tt_idle),
       .tt_done_o  (tt_done),
       .tt_skip_o  (),
