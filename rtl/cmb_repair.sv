@@ -81,7 +81,7 @@ module cmb_repair #(
   logic flow_take;
   logic flow_drop;
   logic flow_apply;
-  logic flow_unrepairable;
+  logic [NM-1:0] flow_unrepairable;
   logic flow_repaired;
   logic [NM-1:0] owned;
   logic [NM-1:0] restore_hit;
@@ -324,10 +324,10 @@ module cmb_repair #(
           if (flow_take) begin
             pending_q[m]        <= 1'b1;
             pending_repair_q[m] <= clean_fields(proposal_i[m]);
-          end else if (flow_drop || flow_apply || flow_unrepairable) begin
+          end else if (flow_drop || flow_apply || flow_unrepairable[m]) begin
             pending_q[m] <= 1'b0;
           end
-          if (flow_take || flow_drop || flow_apply || flow_unrepairable) begin
+          if (flow_take || flow_drop || flow_apply || flow_unrepairable[m]) begin
             recheck_q[m] <= 1'b0;
           end
         end else if (ana_we_i[m]) begin
@@ -356,7 +356,7 @@ module cmb_repair #(
   always_comb begin
     for (int unsigned m = 0; m < NM; m++) begin
       if (owned[m]) begin
-        unrepairable_result[m] = flow_unrepairable;
+        unrepairable_result[m] = flow_unrepairable[m];
       end else begin
         unrepairable_result[m] = ana_we_i[m] && !ana_seeded_i[m] &&
             ana_i[m].verdict == VERDICT_UNREPAIRABLE;
@@ -507,7 +507,7 @@ module cmb_repair #(
     assert property (unrepairable_o[m] |-> !pending_o[m] && origin_o[m].unrepairable);
 
     a_repair_run_no_result :
-    assert property (owned[m] && !flow_unrepairable |=> !unrepairable_o[m]);
+    assert property (owned[m] && !flow_unrepairable[m] |=> !unrepairable_o[m]);
 
     a_pend_only_when_pending :
     assert property (!pending_o[m] || owned[m] |=> pend_o[m] == '0);

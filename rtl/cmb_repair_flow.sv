@@ -20,7 +20,7 @@ module cmb_repair_flow #(
     output logic take_o,
     output logic drop_o,
     output logic apply_o,
-    output logic unrepairable_o,
+    output logic [NM-1:0] unrepairable_o,
     output logic repaired_o,
     output logic defect_we_o,
     output logic [cmb_pkg::MACRO_IDX_W-1:0] defect_macro_o,
@@ -379,8 +379,6 @@ module cmb_repair_flow #(
   end
 
   // commands to the repair state
-  // An unrepairable verdict is passed on in the cycle of its ANA word, so that the fence follows
-  // the word of a repair run by the same two cycles as that of any other run.
   logic verdict_in;
 
   assign verdict_in = (state_q == FLOW_VERDICT) && cur_ana_we;
@@ -391,8 +389,25 @@ module cmb_repair_flow #(
   assign drop_o = verdict_in && cur_verdict == VERDICT_CLEAN && step_q == STEP_REANALYSIS;
   assign repaired_o = verdict_in && cur_verdict == VERDICT_CLEAN && step_q == STEP_RETEST;
   assign apply_o = state_q == FLOW_APPLY;
-  assign unrepairable_o = (verdict_in && cur_verdict != VERDICT_CLEAN && !take_o) ||
-      (state_q == FLOW_SPARE_END && found_q && 32'(reanalyses_q) == MAX_REANALYSES);
+
+  // An unrepairable verdict is passed on in the cycle of its ANA word, so that the fence follows
+  // the word of a repair run by the same two cycles as that of any other run. It is decoded per
+  // macro to keep the verdict off the macro select.
+  logic spare_unrepairable;
+  logic repair_fails;
+
+  assign spare_unrepairable = (state_q == FLOW_SPARE_END) && found_q &&
+      32'(reanalyses_q) == MAX_REANALYSES;
+  assign repair_fails = (step_q == STEP_RETEST) && second_round_q;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      unrepairable_o[m] = (32'(macro_q) == m) && (spare_unrepairable ||
+          ((state_q == FLOW_VERDICT) && ana_we_i[m] &&
+          (ana_i[m].verdict == VERDICT_UNREPAIRABLE ||
+          (ana_i[m].verdict == VERDICT_REPAIR && repair_fails))));
+    end
+  end
 
   assign run_req_o      = state_q == FLOW_REQ;
   assign run_o          = run_q;
@@ -527,10 +542,13 @@ module cmb_repair_flow #(
   assert property (run_ack_i |-> run_req_o);
 
   a_one_command :
-  assert property ($onehot0({take_o, drop_o, repaired_o, apply_o, unrepairable_o}));
+  assert property ($onehot0({take_o, drop_o, repaired_o, apply_o, |unrepairable_o}));
 
   a_unrepairable_ends :
-  assert property (unrepairable_o |=> state_q == FLOW_UNREP);
+  assert property (|unrepairable_o |=> state_q == FLOW_UNREP);
+
+  a_unrepairable_of_macro :
+  assert property ($onehot0(unrepairable_o) && (unrepairable_o & ~(NM'(1) << macro_q)) == '0);
 
   a_run_of_macro :
   assert property (run_req_o |-> run_o.mask == MAX_MACROS'(1) << macro_q);
