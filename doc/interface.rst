@@ -347,7 +347,9 @@ what was written. ``W1`` bits act when written with one and read zero.
    12   QSC_TIMEOUT  a quiesce request timed out
    ==== ============ ===========================================================
 
-``irq_o`` is high while ``EVENT & IRQ_EN`` is non-zero.
+An event that meets a write clearing its bit in the same cycle leaves the
+bit set, so no event is lost. ``irq_o`` is high while ``EVENT & IRQ_EN`` is
+non-zero.
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
