@@ -27,6 +27,7 @@ module cmb_repair #(
     output logic [NM-1:0] pending_o,
     input logic [NM-1:0] window_i,
     input logic [NM-1:0] tt_busy_i,
+    input logic ana_busy_i,
     output logic rep_busy_o,
     output logic run_req_o,
     output cmb_pkg::cmb_run_req_t run_o,
@@ -233,8 +234,9 @@ module cmb_repair #(
   assign remap_wdata = accepted;
 
   // repair flow
-  // A macro is picked only once its collar has left transparent mode. The scheduler holds the
-  // repair runs until then, but an apply that needs no spare test comes before any run.
+  // A macro is picked only once its collar has left transparent mode and the analyzer is idle.
+  // The scheduler holds the repair runs until then, but an apply that needs no spare test comes
+  // before any run, and the last pass over the macro may still be in its allocation.
   cmb_repair_flow #(
       .CFG(CFG)
   ) u_flow (
@@ -245,7 +247,7 @@ module cmb_repair #(
       .recheck_i       (recheck_q),
       .pending_repair_i(pending_repair_q),
       .remap_i         (remap_q),
-      .window_i        (window_i & ~tt_busy_i),
+      .window_i        (window_i & ~tt_busy_i & {NM{!ana_busy_i}}),
       .ana_i           (ana_i),
       .ana_we_i        (ana_we_i),
       .defect_i        (defect_i),

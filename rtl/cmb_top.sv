@@ -415,6 +415,7 @@ module cmb_top
       .pending_o     (rep_pending),
       .window_i      (window),
       .tt_busy_i     (tt_busy),
+      .ana_busy_i    (ana_busy),
       .rep_busy_o    (rep_busy),
       .run_req_o     (rep_run_req),
       .run_o         (rep_run),

@@ -44,6 +44,7 @@ module tb;
   logic          [         NM-1:0] pending;
   logic          [         NM-1:0] window;
   logic          [         NM-1:0] tt_busy;
+  logic                            ana_busy;
   logic                            rep_busy;
   logic                            run_req;
   cmb_run_req_t                    run;
@@ -85,6 +86,7 @@ module tb;
       .pending_o     (pending),
       .window_i      (window),
       .tt_busy_i     (tt_busy),
+      .ana_busy_i    (ana_busy),
       .rep_busy_o    (rep_busy),
       .run_req_o     (run_req),
       .run_o         (run),
@@ -607,6 +609,7 @@ module tb;
     rec          = '0;
     window       = '0;
     tt_busy      = '0;
+    ana_busy     = 1'b0;
     run_ack      = 1'b0;
     run_done     = 1'b0;
     restore_we   = 1'b0;
@@ -1531,6 +1534,23 @@ module tb;
     check_all("transparent mode left");
     expect_final(1, state(1'b1, 4, 1'b1, 9, 1'b0, 0), 5'b00011, "transparent mode left");
     if (flow_runs != 1) fail($sformatf("transparent mode left: %0d runs, expected 1", flow_runs));
+
+    // and while the analyzer is busy, which may still be allocating a pass over the macro
+    window = '0;
+    external_verdict(3, VERDICT_REPAIR, state(1'b0, 0, 1'b0, 0, 1'b1, 2));
+    ana_busy = 1'b1;
+    window   = '1;
+    for (int c = 0; c < 40; c++) begin
+      tick();
+      if (rep_busy || run_req || repair_evt) begin
+        fail("busy analyzer: a repair started while the analyzer was busy");
+        break;
+      end
+    end
+    ana_busy = 1'b0;
+    run_repairs("analyzer idle");
+    check_all("analyzer idle");
+    expect_final(3, state(1'b0, 0, 1'b0, 0, 1'b1, 2), 5'b00100, "analyzer idle");
 
     // an unrepairable re-analysis is one result, the flow's, with the latency of any other
     load_fuses();
