@@ -184,15 +184,16 @@ analyzer's proposal. It carries out one repair at a time as a short sequence
 of runs on that macro, each requested from the scheduler: the spare test in
 physical space, a re-analysis when the spare test found a new bad cell, the
 apply and the retest. A repair starts only when its macro's collar is out of
-transparent mode, because an apply that needs no spare test comes before any
-run, and runs are the only step the scheduler holds for the tester. The
-window already blocks the tester, so the wait is at most one word. The spare
-test's fail records are read straight from the macro's collar and merged
-into the analyzer's defect record. A pending repair is offered to the
-analyzer as must-repair lines whenever a lane is bound to its macro, so a
-second sighting of the same fault is absorbed. The allocator runs again on a
-fail map rebuilt by the re-analysis rather than on a kept one, which costs
-one March of the macro and needs no extra fail store.
+transparent mode and the analyzer is idle, because an apply that needs no
+spare test comes before any run, and runs are the only step the scheduler
+holds for the tester and the analyzer. The window already blocks the tester,
+so the wait is at most one word and the allocation of the pass it may have
+ended. The spare test's fail records are read straight from the macro's
+collar and merged into the analyzer's defect record. A pending repair is
+offered to the analyzer as must-repair lines whenever a lane is bound to its
+macro, so a second sighting of the same fault is absorbed. The allocator
+runs again on a fail map rebuilt by the re-analysis rather than on a kept
+one, which costs one March of the macro and needs no extra fail store.
 
 ``cmb_ecc`` counts correctable events per macro and keeps a trigger per
 macro. A history trigger becomes a TARGET_GO of the transparent tester, and

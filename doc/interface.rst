@@ -262,6 +262,12 @@ The register file answers on APB and through the TAP bridge. Offsets are byte
 addresses. Reserved bits read zero and ignore writes. ``RW`` bits read back
 what was written. ``W1`` bits act when written with one and read zero.
 ``W1C`` bits clear when written with one.
+An APB write acts at the end of the first cycle of its access phase, one
+cycle before ``pready_o`` rises. A write of ``FENCE_SET``, ``FENCE_CLR`` or
+``MCE`` acts one cycle later, at the end of the cycle in which ``pready_o``
+is high. A bit that the block sets at the end of the cycle in which a write
+clears it stays set, in ``EVENT``, ``PROTO_ERR`` and ``MCE`` alike, so no
+event is lost.
 
 .. table::
 
@@ -347,9 +353,7 @@ what was written. ``W1`` bits act when written with one and read zero.
    12   QSC_TIMEOUT  a quiesce request timed out
    ==== ============ ===========================================================
 
-An event that meets a write clearing its bit in the same cycle leaves the
-bit set, so no event is lost. ``irq_o`` is high while ``EVENT & IRQ_EN`` is
-non-zero.
+``irq_o`` is high while ``EVENT & IRQ_EN`` is non-zero.
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
@@ -629,6 +633,14 @@ has left transparent mode. A word ends (tested, skipped or dropped) within
 tester counts such cycles: an engine that keeps a port busy holds the word,
 and with it the stop, as long as it does so.
 
+A fence of the macro requests the stop in every cycle in which ``FENCE``
+holds the macro's stream, from the cycle in which it rises (two cycles after
+an unrepairable result, or the cycle after a ``FENCE_SET`` write acts).
+While the word engine holds a word, the collar stays in transparent mode
+whatever ``FENCE`` reads. From the cycle after the word ends, the collar
+follows ``FENCE``, so a fence lifted before W2 is accepted leaves the macro
+unfenced and the tester goes on with the next word.
+
 An ``rst_ni`` reset returns the word engine to idle and clears the holding
 register. A word caught between W1 and W2 keeps ``~D`` in the macro. This is
 allowed because the macro contents are scratch across that reset (see the
@@ -676,10 +688,13 @@ macro (2048 words) ends within 32,768 cycles.
    ======== ============== ====== =================================================
 
 A write to ``TT_LO`` or ``TT_HI`` takes effect at the start of the next
-pass. While the tester moves from one macro to the next, ``TT_STATUS`` gives
-the macro it moves to and ``TT_LO`` as the word. A write that would put ``TT_LO`` above ``TT_HI``, or ``TT_HI`` at or
-above the history depth, is refused. ``EVENT`` bit 7 (``TT_FAIL``) is
-set by a transparent check fail and bit 8 (``TT_PASS``) when a pass ends.
+pass. ``TT_STATUS.active`` rises in the cycle after ``TT_CTRL.SWEEP`` reads
+set with ``mem_ready_o`` high, and falls once the tester has left its word
+after SWEEP is cleared. Between two passes the tester moves through the
+macros one a cycle until it finds one that is not blocked, and meanwhile
+``TT_STATUS`` gives the macro it is at and ``TT_LO`` as the word, from the
+cycle after a ``TT_LO`` write on. When every history macro is blocked it
+keeps moving through them.
 
 Redundancy analysis
 -------------------
@@ -803,13 +818,15 @@ pending repair in place, and an unrepairable verdict drops it.
 A pending repair is carried out inside a window that holds its macro, or,
 before ``mem_ready_o`` has risen, after the last POST wave or while no
 software run is active or waiting. A repair starts only when the collar of
-its macro is not in transparent mode. Repairs are carried out one macro at a
-time, the lowest index first among the macros ready to start, in these
-steps. Each run of a step is an automatic run of March C- on the macro
-alone, launched within 8 cycles of the end of the previous run (the end of
-its analysis for an analyzed run). A repair therefore takes at most six
-runs: two spare tests, two re-analyses, and two retests when the second
-round needs no new spare test (each spare is tested once after reset).
+its macro is not in transparent mode and the analyzer is idle, so the
+allocation of a pass that ended after the grant comes first. Repairs are
+carried out one macro at a time, the lowest index first among the macros
+ready to start, in these steps. Each run of a step is an automatic run of
+March C- on the macro alone, launched within 8 cycles of the end of the
+previous run (the end of its analysis for an analyzed run). A repair
+therefore takes at most six runs: two spare tests, two re-analyses, and two
+retests when the second round needs no new spare test (each spare is tested
+once after reset).
 
 #. Spare test. A spare is used by the pending repair when its entry is valid
    there and differs from the repair state. Every used spare that has not
@@ -833,16 +850,17 @@ round needs no new spare test (each spare is tested once after reset).
    and an unchanged one keeps its origin.
 #. Retest. The macro is rerun in logical space over its whole depth as an
    analyzed run. A clean verdict ends the repair and clears
-   ``ORIGIN.UNREPAIRABLE``. After the first apply, a repairable verdict
-   starts one more round from the spare test with its proposal. Any other
-   verdict makes the macro unrepairable.
+   ``ORIGIN.UNREPAIRABLE``. A repairable verdict of the retest after the
+   first apply starts one more round from the spare test with its proposal.
+   Any other verdict makes the macro unrepairable.
 
 A macro made unrepairable keeps the repair state as it stands, loses its
 pending repair and is fenced as the fault response describes.
 ``ORIGIN.UNREPAIRABLE`` is set by every unrepairable result of the macro,
 from the analyzer or from the repair flow (the verdict of a seeded lane is
 none), and is cleared when a repair of the macro passes its retest. While a macro's repair is being carried out,
-only the verdicts of its own runs count for it. The runs of a repair are automatic runs. They update
+only the verdicts of its own runs count for it, and they change its pending
+repair and ``ORIGIN.PENDING`` only as the steps above give. The runs of a repair are automatic runs. They update
 ``MACRO_FAIL``, ``FAIL_CNT``, ``ANA`` and ``PROPOSAL`` like any run, and never
 touch the capture or the software run status.
 
@@ -916,10 +934,11 @@ which that ``ANA`` word is written. A repair that ends unrepairable on a new
 bad cell after two re-analyses gives its result within four cycles of the end
 of its last spare test. Every result counts, whatever the macro's verdict was
 before, so a fence cleared by software comes back with the next unrepairable
-result of a run, a pass or a repair. Each result gives exactly one fence set,
-one ``EVENT.FENCE`` and one raise of ``mce_o``, and results in the same cycle
-give one of each between them. ``ORIGIN.UNREPAIRABLE`` is set one cycle after
-the result.
+result of a run, a pass or a repair. Each result fences its streams, raises
+``mce_o`` and sets ``EVENT.FENCE`` once. The results of one cycle are taken
+in one update, with one raise of ``mce_o``, one ``EVENT.FENCE`` and one
+``job_retry_o`` pulse for each newly fenced stream. ``ORIGIN.UNREPAIRABLE``
+is set one cycle after the result.
 
 An unrepairable history macro fences its stream. An unrepairable hash-head
 or Huffman macro fences all eight streams. A fenced collar drops engine
@@ -928,16 +947,23 @@ transparent tester passes over it. A fence raises ``mce_o``, which stays
 high until software clears it, sets ``EVENT.FENCE`` and pulses
 ``job_retry_o`` for each newly fenced stream, so that the job scheduler
 retries the in-flight job. A new unrepairable result on a stream that is
-already fenced raises ``mce_o`` and the event again without a pulse. The
-fence, ``mce_o`` and ``job_retry_o`` follow the unrepairable result by two
-cycles, and the block sets them at that point whatever software cleared in
-between. A ``FENCE_CLR`` or ``MCE`` clear in any later cycle stays in effect
-until the next result. When a fence or ``mce_o`` set by the block meets a
-``FENCE_CLR`` or ``MCE`` clear in the same cycle, the set wins. A stream
-cleared by software and fenced again by the block counts as newly fenced.
+already fenced raises ``mce_o`` and the event again without a pulse.
 ``job_retry_o`` pulses only after ``mem_ready_o`` has risen, because no job
 runs before it, and it pulses also for a stream fenced inside a window,
 where the job scheduler has no job in flight to retry.
+
+The block sets ``FENCE``, ``mce_o`` and ``job_retry_o`` at the end of the
+cycle after the result, so they show it two cycles after the result whatever
+software cleared in between, and ``EVENT.FENCE`` one cycle later. A
+``FENCE_CLR`` or ``MCE`` write that acts at the end of that same cycle loses
+to the set (the register map gives the cycle in which a write acts). Such a
+``FENCE_CLR`` gives no ``job_retry_o`` pulse for a stream that was fenced
+already, and it leaves the table fence of a table result in place. A clear
+that acts later stays in effect until the block sets that stream or
+``mce_o`` again for a later result. Where the cycle of a result is only
+bounded, a clear that acts inside the bound may or may not lose to it. A
+stream cleared by software and fenced again by the block counts as newly
+fenced.
 
 A history macro under transparent test is fenced only when the tester has
 left it at the end of its word, which the fence makes the tester reach.
