@@ -238,10 +238,10 @@ Timing
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
 at 480 MHz (``make synth``). The port delays refer to a virtual copy of the
 engine clock and leave the collar 30% of the cycle for its functional path.
-Before layout the design holds 153,990 cells and 37,690 registers, and every
+Before layout the design holds 153,880 cells and 37,690 registers, and every
 path meets the clock, with the wires of the synthesis report, which leaves
-high fan-out nets unbuffered. The worst setup slack is +219.8 ps on
-``clk_i``, +168.1 ps on the port-to-port paths and +5.7 ns on ``tck_i``.
+high fan-out nets unbuffered. The worst setup slack is +119.0 ps on
+``clk_i``, +150.9 ps on the port-to-port paths and +5.7 ns on ``tck_i``.
 
 .. table::
 
@@ -249,14 +249,15 @@ high fan-out nets unbuffered. The worst setup slack is +219.8 ps on
    unit                 worst path ending in the unit                       ending in  starting in
                                                                             (ps)       (ps)
    ==================== =================================================== ========== ==========
-   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  219.8      219.8
-   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       240.2      195.8
-   access and registers ``u_regs.apb_req_q`` to the program write data      262.5      262.5
-   analyzer             ``u_bira.mask_q`` to the lane binding               381.1      381.1
-   collars              compare mask to the fail record                     521.7      168.1
-   March engine         element register to the row counter                 697.3      313.2
-   transparent tester   ``u_transparent.macro_q`` to the pass counts        809.5      201.1
-   fault response       result pulse of the repair manager to ``mce_o``     1615.1     245.9
+   access and registers ``u_regs.apb_req_q`` to ``u_regs.repair_fresh_q``   119.0      119.0
+                        (write rules of a ``REPAIR`` write)
+   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       280.8      236.1
+   analyzer             ``u_bira.mask_q`` to the lane binding               385.2      385.2
+   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  499.9      367.1
+   collars              compare mask to the fail record                     555.6      318.9
+   transparent tester   ``u_transparent.hi_q`` to the pass counts           573.8      391.1
+   March engine         element register to the row counter                 696.4      433.4
+   fault response       result pulse of the repair manager to ``mce_o``     1615.1     336.4
    ==================== =================================================== ========== ==========
 
 .. table::
@@ -265,12 +266,12 @@ high fan-out nets unbuffered. The worst setup slack is +219.8 ps on
    functional path                collar delay slack
    ============================== ============ ========
    history read and write address 40.4 ps      584.5 ps
-   history write data             100.8 ps     524.1 ps
-   history read data              210.8 ps     414.1 ps
-   hash-head write data           113.6 ps     511.3 ps
-   hash-head read data            183.0 ps     441.9 ps
-   Huffman write data             153.9 ps     471.0 ps
-   Huffman read data              183.5 ps     441.4 ps
+   history write data             106.3 ps     518.6 ps
+   history read data              211.6 ps     413.3 ps
+   hash-head write data           107.9 ps     517.0 ps
+   hash-head read data            189.5 ps     435.4 ps
+   Huffman write data             145.8 ps     479.1 ps
+   Huffman read data              190.4 ps     434.5 ps
    ============================== ============ ========
 
 Several paths were pipelined or restructured after synthesis runs. The APB
