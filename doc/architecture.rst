@@ -180,16 +180,20 @@ repair of a window macro is left. During POST and while the block waits for
 the release, every macro counts as being in the window.
 
 The repair manager keeps one pending repair per macro, taken from the
-analyzer's proposal. It carries out one repair at a time as a short
-sequence of runs on that macro, each requested from the scheduler: the spare
-test in physical space, a re-analysis when the spare test found a new bad
-cell, the apply and the retest. The spare test's fail records are read
-straight from the macro's collar and merged into the analyzer's defect
-record. A pending repair is offered to the analyzer as must-repair lines
-whenever a lane is bound to its macro, so a second sighting of the same
-fault is absorbed. The allocator runs again on a fail map rebuilt by the
-re-analysis rather than on a kept one, which costs one March of the macro
-and needs no extra fail store.
+analyzer's proposal. It carries out one repair at a time as a short sequence
+of runs on that macro, each requested from the scheduler: the spare test in
+physical space, a re-analysis when the spare test found a new bad cell, the
+apply and the retest. A repair starts only when its macro's collar is out of
+transparent mode and the analyzer is idle, because an apply that needs no
+spare test comes before any run, and runs are the only step the scheduler
+holds for the tester and the analyzer. The window already blocks the tester,
+so the wait is at most one word and the allocation of the pass it may have
+ended. The spare test's fail records are read straight from the macro's
+collar and merged into the analyzer's defect record. A pending repair is
+offered to the analyzer as must-repair lines whenever a lane is bound to its
+macro, so a second sighting of the same fault is absorbed. The allocator
+runs again on a fail map rebuilt by the re-analysis rather than on a kept
+one, which costs one March of the macro and needs no extra fail store.
 
 ``cmb_ecc`` counts correctable events per macro and keeps a trigger per
 macro. A history trigger becomes a TARGET_GO of the transparent tester, and
@@ -198,14 +202,19 @@ a table trigger makes a test of the tables due.
 Fault response
 --------------
 
-``cmb_fault`` registers each unrepairable result, from the analyzer's
-write of an ``ANA`` word or from the repair manager, and updates the fences
-in the next cycle, so a fence follows the result by two cycles. It acts on
-every result rather than on a change of the verdict, so a fence that
-software cleared comes back. The fenced history macros are added to the macros
-that the transparent tester passes over, and a collar under transparent
-test keeps its mode until the tester has left it at a word boundary, so the
-fence never cuts a word between its complement and its restore.
+The repair manager decides which words are unrepairable results, because it
+already does so for ``ORIGIN.UNREPAIRABLE``. For the macro under repair only
+the flow's outcome counts. The flow passes an unrepairable verdict on in the
+cycle of its ``ANA`` word, so the word of a repair run and the outcome it
+decides are one result. For every other macro an unseeded unrepairable word
+is a result. The repair manager registers one pulse per result, and
+``cmb_fault`` updates the fences in the next cycle, so a fence follows the
+result by two cycles. It acts on every result rather than on a change of the
+verdict, so a fence that software cleared comes back. The fenced history
+macros are added to the macros that the transparent tester passes over, and
+a collar under transparent test keeps its mode until the tester has left it
+at a word boundary, so the fence never cuts a word between its complement
+and its restore.
 
 Access and registers
 --------------------
@@ -266,24 +275,7 @@ and has 143.4 ps of slack, the least of any path that starts in a collar.
 
 .. table::
 
-   ================================== ============ ========
-   functional path                    collar delay slack
-   ================================== ============ ========
-   history read enable                215.1 ps     409.8 ps
-   history write enable               550.6 ps     74.3 ps
-   history read and write address     40.4 ps      584.5 ps
-   history write data                 102.7 ps     522.2 ps
-   history read data                  210.0 ps     414.9 ps
-   hash-head select and write enable  75.6 ps      549.3 ps
-   hash-head address                  40.4 ps      584.5 ps
-   hash-head write data               109.5 ps     515.4 ps
-   hash-head read data                190.1 ps     434.8 ps
-   Huffman select and write enable    138.3 ps     486.6 ps
-   Huffman address                    38.7 ps      586.2 ps
-   Huffman write data                 58.1 ps      566.8 ps
-   Huffman read data                  182.7 ps     442.2 ps
-   ================================== ============ ========
-
+   ================================== ============ =
 Several paths were pipelined or restructured after synthesis runs. The APB
 request is registered in the setup phase and decoded there into block and
 word selects, so the read mux is an AND-OR of registered selects (a

@@ -26,6 +26,8 @@ module cmb_repair #(
     input cmb_pkg::cmb_fail_rec_t [NM-1:0] rec_i,
     output logic [NM-1:0] pending_o,
     input logic [NM-1:0] window_i,
+    input logic [NM-1:0] tt_busy_i,
+    input logic ana_busy_i,
     output logic rep_busy_o,
     output logic run_req_o,
     output cmb_pkg::cmb_run_req_t run_o,
@@ -80,7 +82,7 @@ module cmb_repair #(
   logic flow_take;
   logic flow_drop;
   logic flow_apply;
-  logic flow_unrepairable;
+  logic [NM-1:0] flow_unrepairable;
   logic flow_repaired;
   logic [NM-1:0] owned;
   logic [NM-1:0] restore_hit;
@@ -93,6 +95,7 @@ module cmb_repair #(
   logic [NM-1:0] row0_field_q;
   logic [NM-1:0] row1_field_q;
   logic [NM-1:0] col_field_q;
+  logic [NM-1:0] unrepairable_result;
   logic [NM-1:0] unrepairable_q;
   logic [NM-1:0] unrepairable_evt_q;
   logic repair_evt_q;
@@ -231,6 +234,9 @@ module cmb_repair #(
   assign remap_wdata = accepted;
 
   // repair flow
+  // A macro is picked only once its collar has left transparent mode and the analyzer is idle.
+  // The scheduler holds the repair runs until then, but an apply that needs no spare test comes
+  // before any run, and the last pass over the macro may still be in its allocation.
   cmb_repair_flow #(
       .CFG(CFG)
   ) u_flow (
@@ -241,7 +247,7 @@ module cmb_repair #(
       .recheck_i       (recheck_q),
       .pending_repair_i(pending_repair_q),
       .remap_i         (remap_q),
-      .window_i        (window_i),
+      .window_i        (window_i & ~tt_busy_i & {NM{!ana_busy_i}}),
       .ana_i           (ana_i),
       .ana_we_i        (ana_we_i),
       .defect_i        (defect_i),
@@ -320,10 +326,10 @@ module cmb_repair #(
           if (flow_take) begin
             pending_q[m]        <= 1'b1;
             pending_repair_q[m] <= clean_fields(proposal_i[m]);
-          end else if (flow_drop || flow_apply || flow_unrepairable) begin
+          end else if (flow_drop || flow_apply || flow_unrepairable[m]) begin
             pending_q[m] <= 1'b0;
           end
-          if (flow_take || flow_drop || flow_apply || flow_unrepairable) begin
+          if (flow_take || flow_drop || flow_apply || flow_unrepairable[m]) begin
             recheck_q[m] <= 1'b0;
           end
         end else if (ana_we_i[m]) begin
@@ -344,25 +350,35 @@ module cmb_repair #(
     end
   end
 
-  // unrepairable macros and events
+  // unrepairable results
+  // The flow decides for its own macro, so the ANA word of a repair run is no result of its own
+  // and an outcome is counted once. Every other unrepairable word counts, not only a change of
+  // the verdict, so that a fence cleared by software comes back. A seeded lane is left out,
+  // because the seeded lines may be what leaves no solution.
+  always_comb begin
+    for (int unsigned m = 0; m < NM; m++) begin
+      if (owned[m]) begin
+        unrepairable_result[m] = flow_unrepairable[m];
+      end else begin
+        unrepairable_result[m] = ana_we_i[m] && !ana_seeded_i[m] &&
+            ana_i[m].verdict == VERDICT_UNREPAIRABLE;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unrepairable_q     <= '0;
       unrepairable_evt_q <= '0;
       repair_evt_q       <= 1'b0;
     end else begin
-      repair_evt_q <= flow_apply;
+      repair_evt_q       <= flow_apply;
+      unrepairable_evt_q <= unrepairable_result;
       for (int unsigned m = 0; m < NM; m++) begin
-        unrepairable_evt_q[m] <= owned[m] && flow_unrepairable;
-        if (owned[m]) begin
-          if (flow_unrepairable) begin
-            unrepairable_q[m] <= 1'b1;
-          end else if (flow_repaired) begin
-            unrepairable_q[m] <= 1'b0;
-          end
-        end else if (ana_we_i[m] && !ana_seeded_i[m] &&
-                     ana_i[m].verdict == VERDICT_UNREPAIRABLE) begin
+        if (unrepairable_result[m]) begin
           unrepairable_q[m] <= 1'b1;
+        end else if (owned[m] && flow_repaired) begin
+          unrepairable_q[m] <= 1'b0;
         end
       end
     end
@@ -482,9 +498,6 @@ module cmb_repair #(
   a_repair_evt_in_flow :
   assert property (repair_evt_o |-> $past(flow_busy));
 
-  a_one_unrepairable :
-  assert property ($onehot0(unrepairable_o));
-
   a_defect_of_flow_macro :
   assert property (defect_we_o |-> rep_busy_o && defect_macro_o == MACRO_IDX_W'(flow_macro));
 
@@ -494,6 +507,9 @@ module cmb_repair #(
 
     a_unrepairable_not_pending :
     assert property (unrepairable_o[m] |-> !pending_o[m] && origin_o[m].unrepairable);
+
+    a_repair_run_no_result :
+    assert property (owned[m] && !flow_unrepairable[m] |=> !unrepairable_o[m]);
 
     a_pend_only_when_pending :
     assert property (!pending_o[m] || owned[m] |=> pend_o[m] == '0);
