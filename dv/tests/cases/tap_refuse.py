@@ -28,7 +28,7 @@ def build(t):
     t.tap_access(cm.REPAIR0 + 4 * huff)
     t.check_regs([cm.REPAIR0 + 4 * huff, cm.ORIGIN0 + 4 * huff])
 
-    # a run active: START, program, REPAIR and run register writes over the TAP
+    # a run active: START, program, REPAIR, mask and run register writes over the TAP
     t.configure([hist], lo=0, hi=2047)
     t.launch()
     t.tap_access(cm.CTRL, cm.START, write=True)
@@ -37,10 +37,13 @@ def build(t):
         t.tap_access(cm.PROG0 + 4 * i, elem.word(), write=True)
     t.tap_access(cm.REPAIR0 + 4 * hist, saved, write=True)
     t.tap_access(cm.MASK, 1, write=True)
+    t.tap_access(cm.RUN_CFG, 1, write=True)
+    t.tap_access(cm.SKIP, 3, write=True)
     t.read(cm.STATUS)
     t.wait_run()
     t.check_results()
-    t.check_regs([cm.PROG0, cm.PROG0 + 4, cm.REPAIR0 + 4 * hist, cm.CTRL, cm.MASK])
+    t.check_regs([cm.PROG0, cm.PROG0 + 4, cm.REPAIR0 + 4 * hist, cm.CTRL, cm.MASK, cm.RUN_CFG,
+                  cm.SKIP])
 
     # the same writes are taken once the run has ended
     for i, elem in enumerate(prog):
