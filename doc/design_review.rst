@@ -7,9 +7,11 @@ they showed, its severity, the change made and the test or run that covers it.
 Rows R-15 to R-20 come from a second review of the plan, rows R-21 to
 R-29 from a review of the specification after the transparent tester, the
 analyzer and the fault response were added, rows R-30 to R-32 from a
-reading of the landed RTL against the specification, and rows R-33 to R-40
+reading of the landed RTL against the specification, rows R-33 to R-40
 from a review of the repair flow, quiesce handshake and scheduling
-specification.
+specification, rows R-41 to R-45 from a reading of the landed RTL and its
+tests before the release, and rows R-46 to R-49 from a review of the
+specification changes that those rows brought.
 
 .. list-table::
    :header-rows: 1
@@ -220,8 +222,9 @@ specification.
      - high
      - A fence is a stop reason, so the tester leaves at the word boundary.
        ``FENCE``, ``mce_o`` and ``job_retry_o`` do not wait for it.
-     - planned: a fence arriving while the sweep is on the fenced macro;
-       ``fence_runtime`` covers the tester on the other macro of the stream
+     - ``fence_hold_set`` and ``fence_hold_verdict`` (a fence at every
+       offset of the hold window on the swept macro), ``fence_runtime`` (the
+       tester on the other macro of the stream)
    * - R-24
      - A START accepted while the analyzer still works on the previous run
        of the same macro, then an ABORT. The text cleared the ``ANA`` word at
@@ -368,3 +371,93 @@ specification.
      - The time-out also runs while the block waits for the acknowledge to
        fall. It raises the event once and ends a waiting software run.
      - ``tb_sched``
+   * - R-41
+     - The re-analysis or retest of a repair ends unrepairable. The fault
+       response took that run's ``ANA`` word and, two cycles later, the
+       flow's own verdict, so ``FENCE``, ``EVENT.FENCE``, ``irq_o`` and
+       ``mce_o`` were raised twice for one macro, and an ``MCE`` clear
+       between the two saw a second machine check.
+     - medium
+     - The repair manager gives one result per outcome: the flow's, in the
+       cycle of its deciding ``ANA`` word, for the macro under repair, and an
+       unrepairable word of an unseeded lane for every other macro. The fault
+       response takes only these results.
+     - ``tb_repair``, ``tb_fault`` (clears at each offset after a result),
+       ``fence_once_hist``, ``fence_once_table``, ``fence_again_run``,
+       ``fence_again_tt``, ``fence_again_table``
+   * - R-42
+     - A repair whose spares were already tested applies its remap nine
+       cycles after the grant with no run that would hold the tester off. The
+       tester left its collar seven cycles after the grant, so the margin
+       rested on idle engine ports and the length of the check pipeline.
+     - low
+     - A repair starts only when the collar of its macro is out of
+       transparent mode. A concurrent assertion in ``cmb_top`` checks in
+       every test that no remap changes while a word is held.
+     - ``tb_repair`` (repair held for transparent mode), the assertion
+       ``a_no_remap_in_transparent`` in every top-level test
+   * - R-43
+     - A history macro is fenced while the tester holds one of its words.
+       The collar stayed in transparent mode until the tester had seen the
+       check of the word, up to four cycles after the restore, so the fenced
+       macro still served engine reads and writes.
+     - high
+     - The word engine tells the collar whether it holds a word, and the
+       collar follows the fence from the cycle after the word ends.
+     - ``fence_hold_set``, ``fence_hold_verdict``, the assertion
+       ``a_fenced_after_word`` in every top-level test
+   * - R-44
+     - A repair needs the spare column while that column has a stuck cell.
+       No top-level test reached the repair flow's merge of a new bad cell
+       found by the spare-column test, so half of the rule that spares are
+       tested before use was unexercised at the top.
+     - medium
+     - No change to the design. Top-level tests cover a bad spare-column
+       cell covered by a spare row, one in a row that a fuse entry serves,
+       two and three bad cells, and every spare bad.
+     - ``repair_spare_column``, ``repair_spares_bad``
+   * - R-45
+     - While the tester moves to the next macro, ``TT_STATUS`` showed the new
+       macro with the last word of the previous pass.
+     - low
+     - The word field shows ``TT_LO`` from the start of the move.
+     - ``tt_status_move``, ``tb_tt`` (sweep)
+   * - R-46
+     - A repair starts in the cycle in which a pass over its macro ends. The
+       pass's allocation, up to 64 cycles later, used the repair state after
+       the apply and its verdict was dropped as a run of the repair.
+     - medium
+     - A repair starts only while the analyzer is idle.
+     - ``tb_repair`` (repair held while the analyzer is busy); no top-level
+       test places a pass end on the grant
+   * - R-47
+     - The rules for a set and a clear in one cycle could not be checked,
+       because the specification gave neither the cycle in which a register
+       write acts nor the cycle in which the block sets a fence after its
+       result.
+     - medium
+     - The register map gives the cycle in which a write acts, and the fault
+       response gives the cycles of the fence, ``mce_o``, ``job_retry_o``
+       and ``EVENT.FENCE`` after a result. A set wins over a clear in one
+       cycle for ``EVENT``, ``PROTO_ERR`` and ``MCE`` alike.
+     - ``fence_once_hist``, ``fence_once_table`` (clears from six cycles
+       before to fourteen after the raise), ``tb_fault``
+   * - R-48
+     - The cycle in which a fence stops the tester was not given, so whether
+       a word in progress ran on to its restore, and what a fence lifted in
+       mid-word did, were open.
+     - medium
+     - A fence requests the stop from the cycle in which ``FENCE`` rises. A
+       restore already under way completes, and the collar follows ``FENCE``
+       from the cycle after the word ends.
+     - ``fence_hold_set``, ``fence_hold_verdict``
+   * - R-49
+     - Several outcomes of the fault response and the sweep were open: the
+       results of one cycle on different streams, a clear that loses to a
+       set on a stream already fenced or on a table fence, the pending repair
+       after a second-round retest, and ``TT_STATUS`` when every history
+       macro is blocked.
+     - low
+     - Each is now given in the specification and matches the RTL.
+     - ``tb_fault``, ``tb_repair``, ``tb_tt``; no top-level test places two
+       results on different streams in one cycle
