@@ -629,9 +629,12 @@ where a failing test would be listed with its reason.
 
 A remap is applied only after the collar has left transparent mode. The
 window holds its macros from the tester before any run or remap, which
-``tb_sched`` checks. ``repair_live`` applies a remap to a swept stream, but no
-test catches a word of the tester between W1 and W2 at the moment of a
-remap, because the hold makes that state unreachable at the top level.
+``tb_sched`` checks, and a repair starts only when its collar is out of
+transparent mode. The assertion ``a_no_remap_in_transparent`` of
+``cmb_top`` fails any test in which a remap changes while a word is held.
+``repair_live`` applies a remap to a swept stream. No test catches a word
+between W1 and W2 at the moment of a remap, because the hold and the
+assertion make that state unreachable at the top level.
 
 Protocol models
 ---------------
