@@ -240,42 +240,64 @@ at 480 MHz (``make synth``). Synthesis and layout read one SDC
 (``syn/cmb.sdc``). Its port delays refer to a virtual copy of the engine
 clock, start from the figures of the flow's macros and leave the collar 30%
 of the cycle for its functional path, as the next subsection derives. Before
-layout the design holds 152,867 cells and 37,714 registers, and every path
+layout the design holds 153,177 cells and 37,690 registers, and every path
 meets the clock with the wires of the synthesis report, which leaves high
-fan-out nets unbuffered. The worst setup slack is +68.0 ps on ``clk_i``,
-+74.3 ps on the port-to-port paths and +5.7 ns on ``tck_i``. The estimate
+fan-out nets unbuffered. The worst setup slack is +134.3 ps on ``clk_i``,
++146.6 ps on the port-to-port paths and +5.7 ns on ``tck_i``. The estimate
 of the layout that synthesis builds for (wires, clock tree and port buffers)
 meets the clock with no time to spare, because spare time is traded for
 area.
 
 .. table::
 
-   ==================== =================================================== ========== ==========
-   unit                 worst path ending in the unit                       ending in  starting in
-                                                                            (ps)       (ps)
-   ==================== =================================================== ========== ==========
-   access and registers ``u_regs.apb_req_q`` to the register write enables  68.0       68.0
-                        (bit count of a ``MASK`` write)
-   scheduler            ``qsc_ack_i`` to the quiesce time-out counter       190.6      490.6
-   collars              ``eng_hist_we_i`` to the spare-row write stage      263.4      143.4
-   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs  291.4      291.4
-   analyzer             ``u_bira.mask_q`` to the lane binding               391.0      391.0
-   transparent tester   ``u_transparent.macro_q`` to the pass counts        638.0      638.0
-   March engine         state register to the next element                 688.9      671.9
-   fault response       hit register to the machine-check flag              1606.5     743.1
-   ==================== =================================================== ========== ==========
+   ==================== ===================================================== ========== ==========
+   unit                 worst path ending in the unit                         ending in  starting in
+                                                                              (ps)       (ps)
+   ==================== ===================================================== ========== ==========
+   access and registers ``u_regs.apb_req_q`` to the compare mask (write       134.3      134.3
+                        rules of a run register write)
+   collars              ``eng_hist_we_i`` to the word register of the         311.1      147.6
+                        transparent word engine
+   scheduler            repair flow state to the run request of the March     355.3      453.7
+                        engine
+   analyzer             ``u_bira.mask_q`` to the lane binding                 409.0      399.4
+   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs    413.7      355.3
+   transparent tester   ``u_transparent.hi_q`` to the pass counts             519.6      519.6
+   March engine         element register to the row counter                   694.0      455.0
+   fault response       result pulse of the repair manager to ``mce_o``       1606.3     709.0
+   ==================== ===================================================== ========== ==========
 
 The collar delay of a functional path is its arrival at the output port
 less its input delay, and the collar is given 625 ps. The history write
 enable selects every bit of the macro's write data, so in the synthesis
-report it drives over a hundred loads without a buffer. The engine's read-data budget leaves a register in a
-collar 993 ps to reach ``eng_*_rdata_o``. The spare-row select of a
-hash-head collar (``use_spare_q``) drives 65 loads there without a buffer
-and has 143.4 ps of slack, the least of any path that starts in a collar.
+report it drives over a hundred loads without a buffer. The engine's
+read-data budget leaves a register in a collar 993 ps to reach
+``eng_*_rdata_o``. The spare-row select of a table collar (``use_spare_q``)
+drives over sixty loads there without a buffer and has 147.6 ps of slack, the
+least of any path that starts in a collar.
 
 .. table::
 
-   ================================== ============ =
+   ================================== ============ ========
+   functional path                    collar delay slack
+   ================================== ============ ========
+   history read enable                287.6 ps     337.3 ps
+   history write enable               478.3 ps     146.6 ps
+   history read and write address     40.4 ps      584.5 ps
+   history write data                 102.7 ps     522.2 ps
+   history read data                  210.5 ps     414.4 ps
+   hash-head select                   136.8 ps     488.1 ps
+   hash-head write enable             138.1 ps     486.8 ps
+   hash-head address                  40.4 ps      584.5 ps
+   hash-head write data               130.9 ps     494.0 ps
+   hash-head read data                190.4 ps     434.5 ps
+   Huffman select                     143.4 ps     481.5 ps
+   Huffman write enable               144.7 ps     480.2 ps
+   Huffman address                    38.7 ps      586.2 ps
+   Huffman write data                 109.0 ps     515.9 ps
+   Huffman read data                  183.5 ps     441.4 ps
+   ================================== ============ ========
+
 Several paths were pipelined or restructured after synthesis runs. The APB
 request is registered in the setup phase and decoded there into block and
 word selects, so the read mux is an AND-OR of registered selects (a
