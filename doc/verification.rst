@@ -887,7 +887,7 @@ registers start unknown.
 
 .. table::
 
-   ==================== =================================================
+   ==================== ========================================================
    check                pass condition
    ==================== ========================================================
    equivalence          the checker's verdict is equivalent and it exits 0; no
