@@ -99,7 +99,7 @@ set unit_inputs [get_ports -quiet {
 }]
 set unit_outputs [get_ports -quiet {
   rec_o* cap_o* fail_flag_o fail_cnt_o* proto_err_o
-  tt_idle_o tt_done_o tt_skip_o tt_fail_o tt_rec_o*
+  tt_idle_o tt_in_word_o tt_done_o tt_skip_o tt_fail_o tt_rec_o*
 }]
 
 set_port_budget input $unit_inputs $unit_in_max $unit_in_min
