@@ -380,15 +380,13 @@ report or line it cannot read.
    design              corner setup WNS hold WNS port to port unrouted DRC cells  area
                                                  setup WNS                        (um\ :sup:`2`)
    =================== ====== ========= ======== ============ ======== === ====== ==============
-   ``cmb_top_small``   WC     405.6 ps  46.2 ps  405.6 ps     0        0   29,489 4,190.6
-   ``cmb_top_small``   BC     515.5 ps  18.5 ps  515.5 ps     0        0   29,489 4,190.6
-   ``cmb_collar_hist`` WC     304.7 ps  35.9 ps  310.2 ps     0        0   6,366  852.1
-   ``cmb_collar_hist`` BC     469.5 ps  21.7 ps  469.5 ps     0        0   6,366  852.1
+   ``cmb_top_small``   WC     385.0 ps  46.8 ps  385.0 ps     0        0   29,503 4,187.7
+   ``cmb_top_small``   BC     509.7 ps  18.1 ps  509.7 ps     0        0   29,503 4,187.7
+   ``cmb_collar_hist`` WC     294.9 ps  29.4 ps  315.9 ps     0        0   6,387  852.2
+   ``cmb_collar_hist`` BC     475.3 ps  21.0 ps  475.3 ps     0        0   6,387  852.2
    =================== ====== ========= ======== ============ ======== === ====== ==============
 
 The figures are those of ``make pnr``. Cells and area count the taps and
-leave out the fillers. At the slow corner the collar's worst functional
-paths take 315 ps from the engine's read enable to the macro and 252 ps from
-the macro's read data to the engine, of the 625 ps they are given. The worst
-path of ``cmb_top_small`` is the history write data from the engine's write
-enable to the macro, which takes 219 ps.
+leave out the fillers. A port-to-port path is given the collar's 625 ps,
+so at the slow corner the worst functional path of the collar takes 309 ps
+and that of ``cmb_top_small`` 240 ps.
