@@ -592,16 +592,16 @@ The following must be seen in a passing suite:
 * a fence arriving while the transparent tester is on a macro of the stream,
   fenced macros passed over by the sweep, engine traffic on fenced and
   unfenced streams, fences lost with ``rst_ni`` and restored before RELEASE;
+* a START accepted within two cycles of the fall of the quiesce
+  acknowledge, correctable events on three history macros in one cycle, and
+  a fail of the repair flow's spare column test in a macro row;
 * a fence arriving at every cycle offset of a hold window, from the cycle in
   which W1 is accepted to the cycle in which W2 is accepted (0 to 4 cycles
   with the ports busy every other cycle), from ``FENCE_SET`` and from a
   verdict;
 * ``MCE``, the ``FENCE`` event and ``FENCE_CLR`` written at every offset from
   0 to 8 cycles after the raise of one unrepairable result, on a history and
-  a Huffman macro;
-* a START accepted within two cycles of the fall of the quiesce
-  acknowledge, correctable events on three history macros in one cycle, and
-  a fail of the repair flow's spare column test in a macro row.
+  a Huffman macro.
 
 Running
 -------

@@ -124,6 +124,10 @@ module cmb_eng_2p_model #(
     follow   = follow_fence;
   endfunction
 
+  function automatic void set_fence_state(bit dropped, bit either);
+    fence_state = dropped ? FENCE_DROPPED : either ? FENCE_EITHER : FENCE_SERVED;
+  endfunction
+
   function automatic void set_shadow(int row, logic [W-1:0] value);
     shadow[row]  = value;
     written[row] = 1'b1;

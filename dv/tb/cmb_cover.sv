@@ -711,6 +711,17 @@ module cmb_cover
   c17_history_ecc_together :
   cover property (@(posedge clk) $countones(tb_top.ecc_ce[NH-1:0]) >= 3);
 
+  // fence offsets in a hold window, clears placed after a raise
+  for (genvar k = 0; k <= 4; k++) begin : g_hold_offset
+    c18_fence_at_hold_offset :
+    cover property (@(posedge clk) tb_top.fw_offset[0] == k || tb_top.fw_offset[1] == k);
+  end
+
+  for (genvar k = 0; k <= 8; k++) begin : g_clear_offset
+    c19_clear_after_raise :
+    cover property (@(posedge clk) tb_top.clear_offset_seen == k);
+  end
+
 endmodule
 
 bind tb_top cmb_cover #(.CFG(CFG)) u_cover ();

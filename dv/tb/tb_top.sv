@@ -482,8 +482,7 @@ module tb_top;
     // collar state and landed writes for a generator that follows a fence
     always @(negedge clk) begin
       if (fw_on) begin
-        u_eng.fence_state = fw_state[i] == FW_DROPPED ? u_eng.FENCE_DROPPED :
-            fw_state[i] == FW_EITHER ? u_eng.FENCE_EITHER : u_eng.FENCE_SERVED;
+        u_eng.set_fence_state(fw_state[i] == FW_DROPPED, fw_state[i] == FW_EITHER);
         u_eng.write_landed = mem_hist_we[i] === 1'b1 && mem_hist_waddr[i] === eng_hist_waddr[i] &&
             mem_hist_wdata[i] === {eng_hist_wdata[i][HW-1], eng_hist_wdata[i]};
       end
@@ -737,6 +736,7 @@ module tb_top;
   longint fw_fence_at;
   longint fw_lift_at;
   int fw_offset[2];
+  int clear_offset_seen = -1000;
   longint fw_dropped_at[2];
   longint fw_landed_at[2];
   bit [31:0] fw_hits;
@@ -1441,6 +1441,7 @@ module tb_top;
       seen = done[n] + fall_lag[slot][reference[n]] - rise_at[reference[n]];
       $display("write of %h placed %0d cycles after the raise of %s", addr[n], seen,
                names[reference[n]]);
+      clear_offset_seen = int'(seen);
       if (rise_at[reference[n]] < 0 || seen != longint'(offset[n])) begin
         fail($sformatf(
              "write of %h fell %0d cycles after the raise of %s, planned %0d",
