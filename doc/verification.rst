@@ -960,7 +960,10 @@ The lanes were laid out from the parts below, each run alone with the job
 count given on a shared 8-core machine whose load average from other work
 was between 6 and 40. Its wall times are longer than on an idle machine
 (``bridge:live`` with the anytime schedule took 1,545 s there against 833 s).
-The whole of ``make ci`` was not timed there.
+The whole of ``make ci`` was not timed there. On a clean clone on an idle
+8-core machine ``.ci/run`` took 33 minutes 51 seconds, with ``test`` at
+1,991 s, ``coverage`` at 1,658 s, ``formal`` at 1,060 s (``bridge:live``
+873 s) and ``mutants`` at 368 s.
 
 .. table::
 

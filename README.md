@@ -1,5 +1,7 @@
 # Colesberg-MBIST
 
+Release 1.0.
+
 Colesberg-MBIST is the in-system memory self-test and repair controller of one
 hardware DEFLATE engine. It sits between the engine and its 24 SRAM macros
 (16 two-port 2048x72 history macros, 4 single-port 1024x64 hash-head macros and
@@ -63,8 +65,10 @@ APB and from the chip's test-access network over an IEEE 1149.1 TAP.
   slices and ECC tests.
 - Fault response: an unrepairable macro fences its stream (a table macro
   fences all streams), raises the sticky machine-check error and pulses the
-  job retry of each newly fenced stream. Software can read, set and clear the
-  fences, and every new unrepairable result fences again.
+  job retry of each newly fenced stream. Each unrepairable result of a run,
+  a pass or a repair gives one fence event and one machine-check raise.
+  Software can read, set and clear the fences, and every new unrepairable
+  result fences again.
 - IEEE 1149.1 TAP with IDCODE, BYPASS and an IJTAG-style SIB network (status,
   register access and diagnostic segments) behind a four-phase clock-crossing
   bridge, and an APB4 register file. The register header for software is
@@ -79,21 +83,30 @@ of the plan in `doc/design_review.rst`.
 
 ```
 make ci        # lint, elab, test, coverage, formal and mutants, as the CI runs them
-make lint      # Verilator -Wall and slang on cmb_top and cmb_top_small
+make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small and cmb_collar_hist
 make test      # unit, top-level, JTAG and analyzer tests in both simulators
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make coverage  # top-level tests in Verilator with line, branch and cover-point coverage
 make formal    # SymbiYosys proofs
 make mutants   # the mutation table
 make synth     # full design at 480 MHz, ASAP7 slow corner (outside CI)
-make netlist   # synthesized cmb_top_small: equivalence, the small top-level tests, reset from X (outside CI)
+make pnr       # layout of cmb_top_small and cmb_collar_hist, then routed-netlist equivalence (outside CI)
+make netlist   # synthesized cmb_top_small: equivalence, small top-level tests, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
-The CI entry point is `.ci/run`, which calls `make ci`. In CI the top-level
-Verilator runs are made once, by `make coverage`, and the bridge liveness
-proof, which takes about 14 minutes, is left to `make formal`. The tools
-behind each step are bound in `tools/` (see `tools/README.rst`).
+The CI entry point is `.ci/run`, which calls `make ci`. The six steps run in
+four lanes side by side, the top-level Verilator runs are made once, by
+`make coverage`, and the runner prints each step's wall time at the end. The
+tools behind each step are bound in `tools/` (see `tools/README.rst`).
+
+The full design (about 153,000 cells) is past the 40,000 cells above which
+the layout is taken at reduced sizes or unit by unit. `make pnr` therefore
+lays out two designs from one configuration and one SDC (`syn/config.mk`,
+`syn/cmb.sdc`): `cmb_top_small`, the whole controller at the small
+configuration, and `cmb_collar_hist`, one full-size history collar, which
+carries the engine's functional paths at 480 MHz and is placed sixteen times
+in the block. Each routed netlist is then proved equal to its RTL.
 
 ## Measured results
 
@@ -103,49 +116,57 @@ behind each step are bound in `tools/` (see `tools/README.rst`).
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 100% (2,000 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +20.3 ps (`clk_i`), +166.7 ps (port to port), no path failing | `make synth` |
-| functional path through a collar, worst | 625 ps | 212 ps (history read data) | `make synth` |
-| cells, registers | not set | 153,731 cells, 37,714 registers | `make synth` |
-| line and branch coverage of the RTL by the top-level tests | 90% each | 97.8% of lines (2,709 of 2,770), 96.7% of branches (932 of 964) | `make coverage` |
-| test plan cover points | all | 129 of 135 | `make coverage` |
-| synthesized `cmb_top_small` netlist (25,873 cells) equal to its RTL | proved | proved in 24 s | `make netlist` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +134.3 ps (`clk_i`), +146.6 ps (port to port), no path failing | `make synth` |
+| functional path through a collar, worst, before layout | 625 ps | 478.3 ps (history write enable) | `make synth` |
+| cells, registers | not set | 153,177 cells, 37,690 registers | `make synth` |
+| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +385.0 ps (slow) and +509.7 ps (fast), hold +46.8 ps and +18.1 ps, no unrouted net, no DRC violation, 29,503 cells | `make pnr` |
+| layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells | `make pnr` |
+| functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps) | `make pnr` |
+| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 58 s and `cmb_collar_hist` in 2 s | `make pnr` |
+| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 25 s (25,819 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
-| control outputs after a reset from X, that netlist | all known | all known in every cycle, fuse box silent and answered | `make netlist` |
+| control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
+| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
+| test plan cover points | all | 140 of 140 | `make coverage` |
+| CI run on 8 cores (`.ci/run`) | aim of half an hour | 33 min 51 s, all steps passing (test 1,991 s, coverage 1,658 s, formal 1,060 s, mutants 368 s, side by side) | `.ci/run` |
 
 ## Known issues
 
-Not run:
+No test is known to fail. The checks below are skipped, limited or over
+their aim:
 
-- Layout (`make pnr`) and the equivalence of the routed netlists. The
-  design (154,000 cells) is above the size at which the layout is to be taken
-  at reduced sizes or unit by unit, and no layout configuration is in `syn/`
-  yet. The netlist checks of `make netlist` run on the synthesized netlist of
-  `cmb_top_small` only.
-
-Checks and limits:
-
-- The bridge's liveness proof takes 14 minutes, over the five minutes aimed
-  at for one proof, and runs in `make formal` but not in CI. The bridge
-  proofs assume resets at least three clock edges long and eight quiet edges
-  between them.
-- Coverage is measured on the top-level tests only. The unit testbenches
-  would add a build each and do not fit the CI time.
-- Six cover points of the test plan are not hit by any test yet: the TAP
-  refusals of a START while a run is active, of a program write, of a
-  `REPAIR` write and of a transparent range write, a status capture within
-  four cycles of the end of a failing run, and a defect in the column that
-  carries no data seen by the transparent tester without a fail.
-- No top-level test catches the transparent tester between its complement
-  write and its restore at the moment a fence arrives on the macro it is
-  sweeping (design review row R-23), or at the moment of a remap. The
-  scheduler's window hold makes the remap case unreachable, and the fence
-  case is covered by `fence_runtime` only for the other macro of the stream.
-- Some outcomes of the specification have no top-level test yet: a START
-  written in the cycle the quiesce handshake becomes free, a test of the
-  tables and a slice of a stream due together, and the rotation of ECC
-  triggers over several history macros. The scheduler's unit testbench
-  covers them.
-- When the repair flow's own run ends unrepairable, the fault response sees
-  two unrepairable results two cycles apart (the analyzer's word and the
-  flow's verdict). `mce_o` and the fence event are raised twice, which is
-  visible only if software clears them in between.
+- The bridge liveness proof runs in CI but took 827 s there, over the five
+  minutes aimed at for one proof. Narrower counters and a shorter bound on the
+  target did not make it faster. Turning off the prover's restart schedule
+  took it from 1,545 s to 469 s when run alone on a loaded machine, and the
+  formal lane still ends well before the test lane.
+- A CI run takes about 34 minutes on 8 cores, over the half hour aimed at.
+  The lane of lint, elab and test is the longest (2,031 s), with the
+  top-level suite in the simulator of record and the unit builds under
+  Verilator, and coverage runs beside it for 1,658 s.
+- The bridge proofs assume resets at least three clock edges long and eight
+  quiet edges between them.
+- Coverage is measured on the top-level tests only. The unit testbenches would
+  add a build each and do not fit the CI time.
+- The layout covers `cmb_top_small` and the history collar. The hash-head and
+  Huffman collars are not laid out at full size, and the full design is
+  synthesized and timed (`make synth`) but not laid out. Only the router's DRC
+  is checked.
+- The macro port budgets start from the flow's SRAM macros, which have
+  typical-corner figures only, and a 150 ps allowance for the wiring between a
+  collar and its macro that has not been measured. The history macro is mapped
+  onto a pair of one-port macros, and both of its ports take their figures.
+- The equivalence proofs let registers merge or move instead of pairing them
+  one to one. On `cmb_top_small` the proof does not check glitches on clocks
+  and resets or the crossings between `clk_i` and `tck_i`.
+- The netlist simulation has no delays, and the routed netlists are proved but
+  not simulated. The netlist runs leave out the spare-row defects and the
+  cover points.
+- The specification gives no bound from a window's grant to the start of a
+  repair, which waits for the tester's word and the analyzer. No top-level
+  test places the end of a transparent pass on the grant of a repair, or two
+  unrepairable results on different streams in one cycle. The unit testbenches
+  of the repair manager and the fault response cover both.
+- Two cover points stand in for their outcomes at the ports only: a START
+  within two cycles of the fall of the quiesce acknowledge, and three
+  correctable ECC events on history macros in one cycle.
