@@ -135,9 +135,9 @@ in the block. Each routed netlist is then proved equal to its RTL.
 No test is known to fail. The checks below are skipped, limited or over
 their aim:
 
-- The bridge liveness proof runs in CI but took 827 s there, over the five
-  minutes aimed at for one proof. Narrower counters and a shorter bound on the
-  target did not make it faster. Turning off the prover's restart schedule
+- The bridge liveness proof runs in CI but took 827 s and 873 s there in two
+  runs, over the five minutes aimed at for one proof. Narrower counters and a
+  shorter bound on the target did not make it faster. Turning off the prover's restart schedule
   took it from 1,545 s to 469 s when run alone on a loaded machine, and the
   formal lane still ends well before the test lane.
 - A CI run takes about 34 minutes on 8 cores, over the half hour aimed at.
