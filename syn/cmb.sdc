@@ -74,11 +74,13 @@ set system_inputs [get_ports -quiet {
   psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*
   fuse_ack_i fuse_data_i* fuse_err_i
   qsc_ack_i stream_live_i* ecc_ce_i* ecc_ue_i*
+  rom_rsp_i* seg_live_i*
 }]
 set system_outputs [get_ports -quiet {
   prdata_o* pready_o pslverr_o
   fuse_req_o fuse_addr_o*
   qsc_req_o qsc_streams_o* qsc_tables_o mem_ready_o mce_o stream_fence_o* job_retry_o* irq_o
+  rom_req_o* logic_ready_o lbist_err_o eng_fence_o
 }]
 
 set_port_budget input $system_inputs $system_in_max $system_in_min
@@ -105,6 +107,28 @@ set unit_outputs [get_ports -quiet {
 set_port_budget input $unit_inputs $unit_in_max $unit_in_min
 set_port_budget output $unit_outputs $unit_out_max $unit_out_min
 
+# engine segment ports of the logic BIST
+# The scan-in bits and the scan enable fan out to every chain head and every
+# scan cell of a segment, and the clock enables reach the segment's clock gates,
+# whose latch closes at the rising edge. Each is launched by a flop with no
+# logic after it, so the engine keeps 70% of the cycle for its buffer trees.
+# Isolation, X-bounding, test mode and the segment resets change only between
+# the phases of a test, with at least two quiet cycles around them, and get the
+# same budget.
+set segment_out_max [expr {0.70 * $clk_period}]
+set segment_out_min 0
+set segment_outputs [get_ports -quiet {
+  scan_in_o* seg_se_o* seg_clk_en_o* seg_test_o* seg_xb_o* seg_iso_o* seg_rst_no*
+}]
+set_port_budget output $segment_outputs $segment_out_max $segment_out_min
+
+# A scan-out bit leaves the last cell of its chain at the shift edge and
+# crosses the segment to the block, where it goes straight into the scan-out
+# register through the segment select, so the engine gets 60% of the cycle.
+set scan_in_max [expr {0.60 * $clk_period}]
+set scan_in_min [expr {0.05 * $clk_period}]
+set_port_budget input [get_ports -quiet scan_out_i*] $scan_in_max $scan_in_min
+
 # TAP ports
 # TMS and TDI come from the upstream TDO, which changes on the falling edge of TCK.
 # TDO changes on the falling edge here and is taken on the rising edge downstream.
@@ -124,7 +148,7 @@ if {$has_tap} {
 
 # static straps
 # The straps are tied at the board and only sampled after reset release, so no path from them is timed.
-set post_straps [get_ports -quiet {post_en_i post_budget_i*}]
+set post_straps [get_ports -quiet {post_en_i post_budget_i* lbist_post_en_i}]
 if {[llength $post_straps]} {
   set_false_path -from $post_straps
 }
