@@ -1,5 +1,7 @@
 module cmb_tap #(
-    parameter cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT
+    parameter cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT,
+    parameter logic [31:0] IDCODE = CFG.idcode,
+    parameter logic [3:0] IJTAG_IR = 4'b0100
 ) (
     input  logic tck_i,
     input  logic trst_ni,
@@ -18,7 +20,7 @@ module cmb_tap #(
 
   localparam int unsigned IR_W = 4;
   localparam logic [IR_W-1:0] IR_IDCODE = 4'b0001;
-  localparam logic [IR_W-1:0] IR_IJTAG = 4'b0100;
+  localparam logic [IR_W-1:0] IR_IJTAG = IJTAG_IR;
   localparam logic [IR_W-1:0] IR_CAPTURE = 4'b0101;
 
   typedef enum logic [3:0] {
@@ -102,7 +104,7 @@ module cmb_tap #(
 
   always_ff @(posedge tck_i) begin
     if (state_q == CAPTURE_DR) begin
-      idcode_q <= CFG.idcode;
+      idcode_q <= IDCODE;
       bypass_q <= 1'b0;
     end else if (state_q == SHIFT_DR) begin
       idcode_q <= {tdi_i, idcode_q[31:1]};
