@@ -1,0 +1,295 @@
+Logic BIST verification
+=======================
+
+The top-level tests check ``cmb_lbist_top`` with one engine segment model
+per segment, a test-data ROM model, a job scheduler model and APB and TAP
+drivers. The segment model stands in for the logic of the DEFLATE engine. It
+has scan chains of unequal length, a capture function that mixes cells of
+neighbouring chains, a source of unknown values, clamped outputs and
+injectable faults. Every expected value comes from a reference model in
+Python that implements the same segment definition and the interface
+specification. A test case is a short Python file that builds the stimulus
+and the expected values with the reference model, and the testbench executes
+the stimulus and compares as it goes.
+
+Engine segment model
+--------------------
+
+``dv/models/cmb_lbist_seg_model.sv`` models one segment. Its parameters are
+the number of chains ``NC``, the longest chain ``L`` (``seg_len[s]``), the
+segment index ``SEG`` and ``XCHAIN``, which is 1 for segment 0 and adds the
+X chain.
+
+.. table::
+
+   ================ === ======== ================================================
+   port             dir width    description
+   ================ === ======== ================================================
+   ``clk_i``        in  1        engine clock
+   ``test_i``       in  1        ``seg_test_o[s]``
+   ``clk_en_i``     in  1        ``seg_clk_en_o[s]``
+   ``se_i``         in  1        ``seg_se_o[s]``
+   ``xb_i``         in  1        ``seg_xb_o[s]``
+   ``iso_i``        in  1        ``seg_iso_o[s]``
+   ``rst_ni``       in  1        ``seg_rst_no[s]``
+   ``scan_in_i``    in  ``NC``   ``scan_in_o``
+   ``scan_out_o``   out ``NC``   last cell of each chain, to ``scan_out_i[s]``
+   ``func_out_o``   out 4        functional outputs behind the clamp
+   ================ === ======== ================================================
+
+Chains
+~~~~~~
+
+Cell ``i`` of chain ``c`` is written ``a[c][i]``. Cell 0 is next to the scan
+input and the last cell drives ``scan_out_o[c]``. Chain ``c`` has
+
+   ``n[c] = L - floor((c mod 4) * L / 8)``
+
+cells, so chains 0, 4, 8 and so on have the longest length ``L`` and the
+shortest chain has ``L - floor(3L/8)`` cells, at least one. For ``L`` of 8
+the lengths are 8, 7, 6 and 5, and for ``L`` of 1 every chain has one cell.
+In a segment with ``XCHAIN`` set, chain ``NC-1`` is the X chain and the
+other ``F = NC-1`` chains are functional. Otherwise all ``F = NC`` chains
+are functional. Segment 0 must have at least two chains.
+
+Clocking and modes
+~~~~~~~~~~~~~~~~~~
+
+The cells are clocked by ``clk_i`` through a latch-based clock gate. The
+latch is open while ``clk_i`` is low and holds ``clk_en_i`` when
+``test_i`` is high and a one otherwise, so the enable of a cycle gates the
+edge that ends it. Reset is asynchronous and takes priority over every mode.
+
+.. table::
+
+   ===================================== =========================================
+   inputs at the edge                    every cell of the segment
+   ===================================== =========================================
+   ``rst_ni`` low                        cleared, and held clear
+   ``test_i`` low                        takes a random value at every edge
+                                         (functional state)
+   ``test_i`` high, ``clk_en_i`` low     holds
+   ``test_i``, ``clk_en_i``, ``se_i``    shifts (a strobe)
+   high
+   ``test_i`` and ``clk_en_i`` high,     takes its capture input (a capture
+   ``se_i`` low                          pulse)
+   ===================================== =========================================
+
+At a strobe cell 0 of chain ``c`` takes ``scan_in_i[c]`` and cell ``i``
+takes cell ``i-1``. A chain shorter than ``L`` shifts its own cells only, so
+its scan output carries a bit ``n[c]`` strobes after it was shifted in.
+
+Capture function
+~~~~~~~~~~~~~~~~
+
+At a capture pulse every cell of a functional chain takes
+
+   ``f[c][i] = a[c][i-1] XOR (a[c+][i] AND NOT a[c-][i+1])``
+
+with ``c+ = (c+1) mod F`` and ``c- = (c+F-1) mod F``, both counted over the
+functional chains. A cell position outside a chain reads 0, and
+``a[c][-1]`` is the boundary input ``b[c]`` of chain ``c``. While ``xb_i``
+is high the boundary input is the constant ``b[c] = c mod 2``. While
+``xb_i`` is low it is a new random bit at every capture pulse, so a capture
+without X-bounding gives a signature that the reference model cannot
+predict. The function reads only the state before the pulse, and on chain
+vectors it is one shift, one AND and one XOR per chain.
+
+X chain
+~~~~~~~
+
+The X chain models a macro read that X-bounding does not cover. At every
+capture pulse each of its cells takes an unknown value (``1'bx``) in a
+4-state simulation and a random bit in a 2-state one, whatever ``xb_i``
+says. It shifts, resets and takes functional state like any other chain. No
+capture function reads it, so only the chain mask keeps it out of the
+signature, and an entry for segment 0 must set mask bit ``NC-1``. The
+reference model gives no signature for an entry that leaves the X chain
+unmasked.
+
+Outputs and checks
+~~~~~~~~~~~~~~~~~~
+
+Bit ``k`` of ``func_out_o`` is driven from the last cell of chain ``k mod F``
+and is clamped to its safe value ``k mod 2`` while ``iso_i`` is high. The
+model checks the controller's sequence at every edge of ``clk_i`` and raises
+``$error`` with a sticky flag on each violation.
+
+.. table::
+
+   ================ =====================================================================
+   flag             raised when
+   ================ =====================================================================
+   ``clamp_error``  ``iso_i`` is low while ``test_i`` is high, or while ``rst_ni`` is low
+                    in the reset that follows a test
+   ``reset_error``  ``iso_i`` falls while a cell holds test state, which is the case from
+                    the first strobe or capture pulse of a test until ``rst_ni`` is low
+   ``gate_error``   ``clk_en_i`` or ``se_i`` is high while ``test_i`` is low, or
+                    ``clk_en_i`` is unknown while ``test_i`` is high
+   ================ =====================================================================
+
+The reset after a test lasts from the first edge with ``rst_ni`` low after
+a strobe or capture pulse until ``rst_ni`` rises. The model also counts the
+strobes (``strobes``) and capture pulses (``captures``) since ``test_i``
+last rose, and the tests seen (``tests``). ``clear_flags()`` clears the
+three flags.
+
+Fault models
+------------
+
+A fault is set with ``set_fault(kind, chain, cell)`` and removed with
+``clear_faults()``. Faults act in test mode only. A cell carries at most one
+fault, and any number of cells can be faulty. The capture input of a cell
+is its function value ``f[c][i]``, or the unknown value for the X chain.
+
+.. table::
+
+   ==== ============ ====================================================================
+   code kind         behaviour
+   ==== ============ ====================================================================
+   0    ``cap_sa0``  the capture input is stuck at 0, so every capture pulse loads 0
+   1    ``cap_sa1``  the capture input is stuck at 1
+   2    ``cap_str``  slow to rise: at the second pulse of a launch-off-capture pair the
+                     cell keeps its value when its capture input was 0 at the first pulse
+                     and is 1 at the second
+   3    ``cap_stf``  slow to fall: the same for a capture input going from 1 to 0
+   4    ``scan_sa0`` the scan input of the cell is stuck at 0, so every strobe loads 0
+                     into it (for cell 0 the chain's scan input)
+   5    ``scan_sa1`` the scan input of the cell is stuck at 1
+   ==== ============ ====================================================================
+
+A transition fault needs two capture pulses in consecutive cycles, so an
+entry with one capture pulse never detects it. A scan input fault corrupts
+the load and the unload and is detected by almost every entry that leaves
+its chain unmasked.
+
+Reference model
+---------------
+
+``dv/model/cmb_lbist_model.py`` uses the Python standard library only. It
+holds the three configurations of ``cmb_lbist_pkg``, the entry encoding,
+the ROM image of a set of lists, the outcome rules and the cycle formulas
+of the specification's "One test" table, and it runs one test of one entry
+on the segment definition above. The phase shifter rows are computed from
+the PRPG polynomial by raising ``x`` to ``c * 2^26`` modulo the polynomial,
+independently of the generated table of the design.
+
+A test is computed per pattern on whole chains. The stream of scan input
+bits of chain ``c`` is bit 31 of the PRPG state advanced by ``c * 2^26``
+steps, generated eight bits at a time. An unload of ``L`` strobes gives a
+chain's last ``n[c]`` cells followed by the first ``L - n[c]`` bits of the
+next load. Because the MISR is linear, the signature is the remainder of
+one long polynomial, in which the unload stream of every unmasked chain is
+placed at the MISR input bit ``c mod misr_w`` that the fold gives it. The
+slower cycle-by-cycle form of the same test (strobe by strobe, with the
+MISR stepped after each unload strobe) is kept in the model and compared
+with the fast form by the self-checks. A full POST of the default
+configuration with four patterns per entry takes well under a second.
+
+.. table::
+
+   ========================= =============================================================
+   function                  result
+   ========================= =============================================================
+   ``run_test``              signature (``None`` when unknown), the dump slices of the last
+                             unload with their indices, strobe and capture counts
+   ``detects``               whether a fault changes the signature of an entry
+   ``list_outcomes``         the outcome of every entry of a segment's list, as POST and
+                             the slices walk it
+   ``rom_image``             word address to data word for a set of lists
+   ``test_cycles``           the cycles ``A``, ``B(p)``, ``E`` and the release relative to
+                             ``I``, the pattern period and the load length
+   ========================= =============================================================
+
+``python3 dv/model/test_cmb_lbist_model.py`` runs the self-checks. They
+include known answers worked out by hand from the specification for the
+PRPG, the MISR and a segment of one cell, the primitivity of both
+polynomials, the phase shifter rows against chain 0's sequence, the fold,
+the mask and the fault kinds.
+
+Tests
+-----
+
+The tests live in ``dv/tests/cases/lbist``. The configuration is the
+default one unless the table names another.
+
+.. table::
+
+   ========================= ============================================================ =========
+   test                      what it checks                                               config
+   ========================= ============================================================ =========
+   ``lbist_post_pass``       POST on a fault-free engine passes every segment,            small,
+                             ``POST_RESULT``, the records, ``logic_ready_o``              mixed
+   ``lbist_post_fault``      POST with one fault fails exactly that segment, with         small
+                             ``lbist_err_o``, ``eng_fence_o`` and ``POST_RESULT``
+   ``lbist_post_full``       one POST at full chain length with a few patterns a segment  default
+   ``lbist_period``          pattern period for ``D`` of 1, 2, 4 and 8 and both capture   small
+                             modes, strobes between captures, captures per test
+   ``lbist_fixed_cost``      fixed cost of a test in POST and in slices against           default
+                             ``L*D+2G+64``
+   ``lbist_random``          200 random entries with and without one fault of a random    small,
+                             kind and place, signature and verdict against the model      mixed
+   ``lbist_mixed_slices``    slices over segments of 9, 1, 23 and 64 cells and 40 chains  mixed
+                             with functional state before each slice
+   ``lbist_slice_*``         rotation, live skip, every segment live, a live flag         small
+                             changing at the acknowledge, time-out, late acknowledge
+   ``lbist_run_deferred``    a software run against no acknowledge and against a live     small
+                             segment ends DEFERRED and leaves the segment's record alone
+   ``lbist_dump_*``          dump runs with no reads, slow reads at every ``D``, an       small
+                             abort while stalled, TRST at each TCK phase of a dump read
+   ``lbist_err_*``           ROM error on each word, each illegal entry, an empty list,   small
+                             FAIL with the errors cleared and again, refused starts and
+                             entry writes, APB and TAP starts that meet
+   ``lbist_abort_*``         abort while waiting, fetching, isolating, in the load, in    small
+                             the patterns, stalled in a dump, after the last strobe
+   ``lbist_reset_*``         ``rst_ni`` and ``trst_ni`` alone, in mid-test and in mid-    small
+                             traffic, an access in the first cycle after each
+   ``lbist_xstate``          a 4-state run with the X chain masked, no unknown value on   small
+                             an unmasked scan output or on any output after reset
+   ``lbist_jtag``            OpenOCD over ``remote_bitbang`` runs a test through the TAP  small
+                             and reads the status, the signature and a dump slice
+   ========================= ============================================================ =========
+
+The testbench measures from the ports the period of every pattern, the
+strobes between capture groups, the captures of every test, the fixed cost
+of every test and that at most one segment is in test. It prints the
+measured figures as ``MEASURE <name> <value> <limit>`` lines. The segment
+model's flags fail the test that raised them.
+
+Cover points
+------------
+
+The following must be seen in a passing suite:
+
+* every outcome (PASS, FAIL, NOT_RUN, ABORTED and DEFERRED), each from every
+  origin that can produce it;
+* each divider ``D`` of 1, 2, 4 and 8 with one and with two capture pulses,
+  and gaps of 1 and 7;
+* each fault kind detected, and a transition fault missed by an entry with
+  one capture pulse;
+* a chain mask that removes the X chain, a mask of chains above 31, and a
+  fold of more chains than MISR inputs;
+* a segment with chains of one cell;
+* a dump unload stalled by a full FIFO at every ``D``, and a dump run that
+  holds its window until the last pop;
+* an abort at each step of the "Aborts" table;
+* each quiesce outcome: a grant used, a grant given back because every
+  enabled segment is live, a time-out, an acknowledge after a time-out
+  released unused, and an acknowledge in the cycle in which the time-out
+  expires;
+* eight deferrals in a row and the restart of the run of eight;
+* a FAIL or NOT_RUN decided in the cycle in which software clears ``ERR``;
+* ``rst_ni`` at each step of a test and during POST, and TRST at each TCK
+  phase of a dump read.
+
+Not checked
+-----------
+
+The segment model is a stand-in, so the tests say nothing of the fault
+coverage of the real engine or of its scan chains. The clock gate is
+modelled at the cycle level, so glitches and the hold time of the gate's
+latch are not checked. A signature with the X chain unmasked is unknown and
+only its verdict in a 4-state run is looked at. The length of a dump unload
+depends on the reads and is bounded but not predicted. The TAP side is
+checked through register values and the status segment, and the
+synchronizers are not checked for metastability.
