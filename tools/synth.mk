@@ -2,6 +2,7 @@ include tools/flow.mk
 
 BUILD     ?= build/synth
 TOP       ?= cmb_top
+TOPS      ?= cmb_top cmb_lbist_top
 SDC       ?= syn/cmb.sdc
 NUM_CORES ?= 4
 LIB_DIR   ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -11,11 +12,17 @@ SLOW_LIBS  = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
              $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 
-.PHONY: synth
-synth:
+# the memory BIST keeps its reports in BUILD, every other top in BUILD/<top>
+top_dir = $(if $(filter cmb_top,$(1)),$(BUILD),$(BUILD)/$(1))
+
+.PHONY: synth $(addprefix synth-,$(TOPS))
+synth: $(addprefix synth-,$(TOPS))
+
+$(addprefix synth-,$(TOPS)): synth-%:
 	@test -n "$(FLOW_HOME)" || (echo "synth: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
-	mkdir -p $(BUILD)
-	$(SYNTH) tools/synth.tcl $(TOP) rtl/$(TOP).f $(SDC) $(BUILD) $(NUM_CORES) $(SLOW_LIBS) > $(BUILD)/synth.log 2>&1 || (tail -40 $(BUILD)/synth.log; exit 1)
-	@! grep -E "SDC-00[0-9]" $(BUILD)/synth.log || (echo "synth: a line of $(SDC) was not applied"; exit 1)
-	@grep -E "^(cells|registers|area|worst slack|total negative slack|clock) " $(BUILD)/synth.log
-	@cat $(BUILD)/collar.rpt
+	mkdir -p $(call top_dir,$*)
+	$(SYNTH) tools/synth.tcl $* rtl/$*.f $(SDC) $(call top_dir,$*) $(NUM_CORES) $(SLOW_LIBS) > $(call top_dir,$*)/synth.log 2>&1 || (tail -40 $(call top_dir,$*)/synth.log; exit 1)
+	@! grep -E "SDC-00[0-9]" $(call top_dir,$*)/synth.log || (echo "synth: a line of $(SDC) was not applied to $*"; exit 1)
+	@echo "== $*"
+	@grep -E "^(cells|registers|area|worst slack|total negative slack|clock) " $(call top_dir,$*)/synth.log
+	@if [ "$*" = cmb_top ]; then cat $(call top_dir,$*)/collar.rpt; fi

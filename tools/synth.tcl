@@ -12,6 +12,10 @@ set units {
   sched       {u_sched.*}
   fault       {u_fault.*}
   access_regs {u_access.* u_regs.*}
+  lbist_prpg  {u_prpg.*}
+  lbist_misr  {u_misr.*}
+  lbist_seq   {u_seq.* u_dump.*}
+  lbist_ctrl  {u_ctrl.*}
 }
 
 # functional paths through the collars, engine and macro ports
