@@ -1,0 +1,101 @@
+module cmb_lbist_ijtag #(
+    localparam int unsigned STATUS_W = 16,
+    localparam int unsigned ACCESS_W = 44
+) (
+    input  logic tck_i,
+    input  logic trst_ni,
+    input  logic sel_i,
+    input  logic tlr_i,
+    input  logic capture_i,
+    input  logic shift_i,
+    input  logic update_i,
+    input  logic tdi_i,
+    output logic tdo_o,
+
+    // segment capture values
+    input logic [STATUS_W-1:0] status_i,
+    input logic [ACCESS_W-1:0] access_i,
+
+    // update of the access segment
+    output logic        launch_o,
+    output logic        write_o,
+    output logic [ 9:0] addr_o,
+    output logic [31:0] wdata_o
+);
+
+  logic capture;
+  logic shift;
+  logic update;
+
+  assign capture = sel_i & capture_i;
+  assign shift   = sel_i & shift_i;
+  assign update  = sel_i & update_i;
+
+  // sib state, closed in test-logic-reset
+  logic status_open_q;
+  logic access_open_q;
+  logic status_sib_q;
+  logic access_sib_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      status_open_q <= 1'b0;
+      access_open_q <= 1'b0;
+    end else if (tlr_i) begin
+      status_open_q <= 1'b0;
+      access_open_q <= 1'b0;
+    end else if (update) begin
+      status_open_q <= status_sib_q;
+      access_open_q <= access_sib_q;
+    end
+  end
+
+  // chain, shifted from tdi toward tdo
+  logic [ACCESS_W-1:0] access_seg_q;
+  logic [STATUS_W-1:0] status_seg_q;
+  logic                access_out;
+  logic                status_in;
+  logic                status_out;
+
+  assign access_out = access_open_q ? access_seg_q[0] : tdi_i;
+  assign status_in  = access_sib_q;
+  assign status_out = status_open_q ? status_seg_q[0] : status_in;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      status_sib_q <= 1'b0;
+      access_sib_q <= 1'b0;
+    end else if (capture) begin
+      status_sib_q <= status_open_q;
+      access_sib_q <= access_open_q;
+    end else if (shift) begin
+      status_sib_q <= status_out;
+      access_sib_q <= access_out;
+    end
+  end
+
+  always_ff @(posedge tck_i) begin
+    if (capture) begin
+      status_seg_q <= status_i;
+      access_seg_q <= access_i;
+    end else if (shift) begin
+      if (status_open_q) status_seg_q <= {status_in, status_seg_q[STATUS_W-1:1]};
+      if (access_open_q) access_seg_q <= {tdi_i, access_seg_q[ACCESS_W-1:1]};
+    end
+  end
+
+  assign tdo_o    = status_sib_q;
+
+  // the access segment acts only when its sib was already open
+  assign launch_o = update & access_open_q & access_seg_q[0];
+  assign write_o  = access_seg_q[1];
+  assign addr_o   = access_seg_q[11:2];
+  assign wdata_o  = access_seg_q[43:12];
+
+`ifndef SYNTHESIS
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+                   tlr_i |=> !status_open_q && !access_open_q);
+  assert property (@(posedge tck_i) disable iff (!trst_ni) launch_o |-> !capture && !shift);
+`endif
+
+endmodule
