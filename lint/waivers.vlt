@@ -15,3 +15,17 @@ lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'defect'*"
 
 // only history macros are tested in transparent mode, so the table bits of the held run mask are not read
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'hold_mask'*"
+
+// apb protection attributes carry no meaning for the logic BIST's slave either
+lint_off -rule UNUSEDSIGNAL -file "*/cmb_lbist_regs.sv" -match "*pprot_i*"
+
+// the logic BIST's access block has a status snapshot of its own and no diagnostic segment, so the bridge's status copy and diagnostic port stay open
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_lbist_access.sv" -match "*status_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_lbist_access.sv" -match "*diag_*"
+
+// the logic BIST package carries the sizes of every configuration and fields that only some units read
+lint_off -rule UNUSEDPARAM -file "*/cmb_lbist_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cmb_lbist_pkg.sv"
+
+// the abort field of the register outputs is never a C++ name, because the model renames struct members
+lint_off -rule SYMRSVDWORD -file "*/cmb_lbist_pkg.sv" -match "*abort*"
