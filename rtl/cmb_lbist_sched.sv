@@ -12,7 +12,10 @@ module cmb_lbist_sched
     input logic lbist_post_en_i,
 
     // register file
+    // the entry registers and the dump pop go to other units
+    // verilator lint_off UNUSEDSIGNAL
     input  regs_out_t                                regs_i,
+    // verilator lint_on UNUSEDSIGNAL
     output result_t                                  result_o,
     output logic                                     post_busy_o,
     output logic                                     post_done_evt_o,
@@ -38,5 +41,382 @@ module cmb_lbist_sched
 
     output logic logic_ready_o
 );
+
+  localparam int unsigned NUM_MACROS = cmb_pkg::num_macros(cmb_pkg::CMB_CFG_DEFAULT);
+  localparam int unsigned NUM_STREAMS = cmb_pkg::NUM_STREAMS_MAX;
+
+  typedef enum logic [2:0] {
+    SCHED_BOOT,
+    SCHED_NOPOST,
+    SCHED_POST,
+    SCHED_IDLE,
+    SCHED_WAIT,
+    SCHED_RUN
+  } sched_state_e;
+
+  sched_state_e state_q;
+  logic logic_ready_q;
+
+  // software run waiting for its window
+  logic sw_pending_q;
+  logic [SEG_IDX_W-1:0] sw_seg_q;
+  logic [ENTRY_IDX_W-1:0] sw_entry_q;
+  logic sw_from_regs_q;
+
+  // run of the current window
+  cmb_lbist_origin_e job_origin_q;
+  logic [SEG_IDX_W-1:0] job_seg_q;
+  logic [ENTRY_IDX_W-1:0] job_entry_q;
+  logic job_from_regs_q;
+
+  // slicing
+  logic [23:0] slice_cnt_q;
+  logic slice_due_q;
+  logic [SEG_IDX_W-1:0] rot_q;
+  logic [2:0] defer_run_q;
+  logic [MAX_SEG-1:0][ENTRY_IDX_W-1:0] next_entry_q;
+
+  run_req_t run_req_q;
+  result_t own_result_q;
+  logic defer_inc_q;
+  logic defer_evt_q;
+
+  logic qsc_go;
+  logic qsc_cancel;
+  logic qsc_done;
+  logic qsc_free;
+  logic qsc_granted;
+  logic qsc_grant_evt;
+  logic qsc_timeout_evt;
+  logic qsc_stuck_evt;
+  logic [NUM_MACROS-1:0] qsc_window;
+  logic [NUM_STREAMS-1:0] qsc_streams;
+  logic qsc_tables;
+  logic [NUM_STREAMS-1:0] qsc_streams_out;
+  logic qsc_tables_out;
+
+  logic pick_sw;
+  logic pick_slice;
+  logic job_sw;
+  logic sw_abort;
+  logic ack_seen;
+  logic [MAX_SEG-1:0] seg_free;
+  logic [MAX_SEG-1:0] seg_live;
+  logic seg_found;
+  logic [SEG_IDX_W-1:0] seg_pick;
+  logic window_unused;
+  logic slice_active;
+  logic slice_count;
+  logic slice_end;
+  logic slice_deferred;
+
+  function automatic logic [SEG_IDX_W-1:0] seg_wrap(logic [SEG_IDX_W:0] seg);
+    return (32'(seg) >= NSEG) ? SEG_IDX_W'(32'(seg) - NSEG) : seg[SEG_IDX_W-1:0];
+  endfunction
+
+  // first enabled segment that is not live, in rotation from rot_q
+  always_comb begin
+    logic [SEG_IDX_W-1:0] seg;
+    seg_free = '0;
+    seg_free[NSEG-1:0] = regs_i.seg_en[NSEG-1:0] & ~seg_live_i;
+    seg_found = 1'b0;
+    seg_pick = rot_q;
+    for (int k = int'(NSEG) - 1; k >= 0; k--) begin
+      seg = seg_wrap({1'b0, rot_q} + (SEG_IDX_W + 1)'(k));
+      if (seg_free[seg]) begin
+        seg_found = 1'b1;
+        seg_pick  = seg;
+      end
+    end
+  end
+
+  assign job_sw = (job_origin_q == ORIGIN_SW);
+
+  // the acknowledge is first seen while the request waits, never after a time-out
+  assign ack_seen = (state_q == SCHED_WAIT) && qsc_ack_i && !qsc_timeout_evt;
+  assign sw_abort = regs_i.abort && ((state_q == SCHED_WAIT && job_sw) || sw_pending_q);
+  assign seg_live = MAX_SEG'(seg_live_i);
+  assign window_unused = job_sw ? seg_live[job_seg_q] : !seg_found;
+
+  // a waiting software run goes before a due slice
+  assign pick_sw = sw_pending_q && !regs_i.abort;
+  assign pick_slice = slice_due_q && !pick_sw;
+  assign qsc_go = (state_q == SCHED_IDLE) && qsc_free && (pick_sw || pick_slice);
+  assign qsc_cancel = (state_q == SCHED_WAIT) && ((job_sw && regs_i.abort) || (ack_seen && window_unused));
+  assign qsc_done = (state_q == SCHED_RUN) && ctrl_run_end_i;
+  assign qsc_streams = '0;
+  assign qsc_tables = 1'b0;
+
+  assign slice_active = (state_q == SCHED_WAIT || state_q == SCHED_RUN) && !job_sw;
+  assign slice_count = logic_ready_q && regs_i.slice_period != '0 && regs_i.seg_en[NSEG-1:0] != '0 &&
+      !slice_due_q && !slice_active;
+  assign slice_deferred = (state_q == SCHED_WAIT) && !job_sw &&
+      ((ack_seen && window_unused) || qsc_timeout_evt);
+  assign slice_end = slice_deferred || (qsc_done && !job_sw);
+
+  // power-on self-test and the runs of the windows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= SCHED_BOOT;
+      logic_ready_q   <= 1'b0;
+      job_origin_q    <= ORIGIN_POST;
+      job_seg_q       <= '0;
+      job_entry_q     <= '0;
+      job_from_regs_q <= 1'b0;
+      run_req_q       <= '0;
+      own_result_q    <= '0;
+    end else begin
+      run_req_q.valid <= 1'b0;
+      if (!ctrl_result_i.valid) begin
+        own_result_q.valid <= 1'b0;
+      end
+
+      // an aborted software run that has not reached the run control
+      if (sw_abort) begin
+        own_result_q.valid     <= 1'b1;
+        own_result_q.origin    <= ORIGIN_SW;
+        own_result_q.outcome   <= OUT_ABORTED;
+        own_result_q.seg       <= sw_pending_q ? sw_seg_q : job_seg_q;
+        own_result_q.entry     <= sw_pending_q ? sw_entry_q : job_entry_q;
+        own_result_q.from_regs <= sw_pending_q ? sw_from_regs_q : job_from_regs_q;
+        own_result_q.isolated  <= 1'b0;
+        own_result_q.signature <= '0;
+      end
+
+      unique case (state_q)
+        SCHED_BOOT: begin
+          if (lbist_post_en_i) begin
+            state_q                 <= SCHED_POST;
+            run_req_q.valid         <= 1'b1;
+            run_req_q.origin        <= ORIGIN_POST;
+            run_req_q.seg           <= '0;
+            run_req_q.from_regs     <= 1'b0;
+            run_req_q.entry         <= '0;
+            run_req_q.held_in_reset <= 1'b1;
+          end else begin
+            state_q <= SCHED_NOPOST;
+          end
+        end
+
+        SCHED_NOPOST: begin
+          state_q       <= SCHED_IDLE;
+          logic_ready_q <= 1'b1;
+        end
+
+        SCHED_POST: begin
+          if (ctrl_run_end_i) begin
+            state_q       <= SCHED_IDLE;
+            logic_ready_q <= 1'b1;
+          end
+        end
+
+        SCHED_IDLE: begin
+          if (qsc_go) begin
+            state_q         <= SCHED_WAIT;
+            job_origin_q    <= pick_sw ? ORIGIN_SW : ORIGIN_SLICE;
+            job_seg_q       <= sw_seg_q;
+            job_entry_q     <= sw_entry_q;
+            job_from_regs_q <= pick_sw && sw_from_regs_q;
+          end
+        end
+
+        // the live segments are sampled in the cycle the acknowledge is first seen
+        SCHED_WAIT: begin
+          if (job_sw && regs_i.abort) begin
+            state_q <= SCHED_IDLE;
+          end else if (qsc_timeout_evt || (ack_seen && window_unused)) begin
+            state_q                <= SCHED_IDLE;
+            own_result_q.valid     <= 1'b1;
+            own_result_q.origin    <= job_origin_q;
+            own_result_q.outcome   <= OUT_DEFERRED;
+            own_result_q.seg       <= job_sw ? job_seg_q : rot_q;
+            own_result_q.entry     <= job_sw ? job_entry_q : next_entry_q[rot_q];
+            own_result_q.from_regs <= job_from_regs_q;
+            own_result_q.isolated  <= 1'b0;
+            own_result_q.signature <= '0;
+          end else if (ack_seen) begin
+            state_q                 <= SCHED_RUN;
+            run_req_q.valid         <= 1'b1;
+            run_req_q.origin        <= job_origin_q;
+            run_req_q.seg           <= job_sw ? job_seg_q : seg_pick;
+            run_req_q.from_regs     <= job_from_regs_q;
+            run_req_q.entry         <= job_sw ? job_entry_q : next_entry_q[seg_pick];
+            run_req_q.held_in_reset <= 1'b0;
+            if (!job_sw) begin
+              job_seg_q   <= seg_pick;
+              job_entry_q <= next_entry_q[seg_pick];
+            end
+          end
+        end
+
+        SCHED_RUN: begin
+          if (ctrl_run_end_i) begin
+            state_q <= SCHED_IDLE;
+          end
+        end
+
+        default: state_q <= SCHED_BOOT;
+      endcase
+    end
+  end
+
+  // software starts, checked by the register file
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_pending_q   <= 1'b0;
+      sw_seg_q       <= '0;
+      sw_entry_q     <= '0;
+      sw_from_regs_q <= 1'b0;
+    end else begin
+      if (regs_i.start) begin
+        sw_pending_q   <= 1'b1;
+        sw_seg_q       <= regs_i.run_seg;
+        sw_entry_q     <= regs_i.run_entry;
+        sw_from_regs_q <= regs_i.run_from_regs;
+      end else if (regs_i.abort || (qsc_go && pick_sw)) begin
+        sw_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // slicing timer, rotation and the next entry of each segment
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slice_cnt_q  <= '0;
+      slice_due_q  <= 1'b0;
+      rot_q        <= '0;
+      defer_run_q  <= '0;
+      next_entry_q <= '0;
+      defer_inc_q  <= 1'b0;
+      defer_evt_q  <= 1'b0;
+    end else begin
+      defer_inc_q <= 1'b0;
+      defer_evt_q <= 1'b0;
+
+      if (regs_i.slice_period_we || slice_end) begin
+        slice_cnt_q <= '0;
+      end else if (slice_count) begin
+        if (slice_cnt_q + 24'd1 >= regs_i.slice_period) begin
+          slice_cnt_q <= '0;
+          slice_due_q <= 1'b1;
+        end else begin
+          slice_cnt_q <= slice_cnt_q + 24'd1;
+        end
+      end
+
+      if (qsc_go && pick_slice) begin
+        slice_due_q <= 1'b0;
+      end
+
+      if (slice_deferred) begin
+        defer_inc_q <= 1'b1;
+        defer_run_q <= defer_run_q + 1'b1;
+        defer_evt_q <= (defer_run_q == 3'd7);
+      end else if (slice_end) begin
+        defer_run_q <= '0;
+      end
+
+      if (state_q == SCHED_WAIT && !job_sw && ack_seen && !window_unused) begin
+        rot_q <= seg_wrap({1'b0, seg_pick} + 1'b1);
+      end
+
+      // the list starts over after its last entry or a not-run
+      if (qsc_done && !job_sw) begin
+        if (ctrl_result_i.outcome == OUT_NOT_RUN || ctrl_result_last_i) begin
+          next_entry_q[job_seg_q] <= '0;
+        end else begin
+          next_entry_q[job_seg_q] <= job_entry_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // quiesce handshake
+  cmb_qsc #(
+      .CFG(cmb_pkg::CMB_CFG_DEFAULT)
+  ) u_qsc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .go_i         (qsc_go),
+      .streams_i    (qsc_streams),
+      .tables_i     (qsc_tables),
+      .cancel_i     (qsc_cancel),
+      .done_i       (qsc_done),
+      .timeout_i    (regs_i.qsc_timeout),
+      .free_o       (qsc_free),
+      .granted_o    (qsc_granted),
+      .grant_evt_o  (qsc_grant_evt),
+      .timeout_evt_o(qsc_timeout_evt),
+      .stuck_evt_o  (qsc_stuck_evt),
+      .window_o     (qsc_window),
+      .qsc_req_o    (qsc_req_o),
+      .qsc_streams_o(qsc_streams_out),
+      .qsc_tables_o (qsc_tables_out),
+      .qsc_ack_i    (qsc_ack_i),
+      .stream_live_i(qsc_streams)
+  );
+
+  // a run's result from the run control wins; an own result waits one cycle
+  assign result_o        = ctrl_result_i.valid ? ctrl_result_i : own_result_q;
+  assign run_req_o       = run_req_q;
+  assign hold_release_o  = (state_q == SCHED_NOPOST);
+  assign post_busy_o     = (state_q == SCHED_POST) || (state_q == SCHED_BOOT && lbist_post_en_i);
+  assign post_done_evt_o = (state_q == SCHED_POST) && ctrl_run_end_i;
+  assign window_o        = qsc_req_o;
+  assign slice_busy_o    = slice_active;
+  assign defer_inc_o     = defer_inc_q;
+  assign defer_evt_o     = defer_evt_q;
+  assign timeout_evt_o   = qsc_timeout_evt;
+  assign next_entry_o    = next_entry_q;
+  assign logic_ready_o   = logic_ready_q;
+
+`ifndef SYNTHESIS
+  logic [16:0] wait_cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cnt_q <= '0;
+    end else if (state_q != SCHED_WAIT) begin
+      wait_cnt_q <= '0;
+    end else if (wait_cnt_q != '1) begin
+      wait_cnt_q <= wait_cnt_q + 1'b1;
+    end
+  end
+
+  default disable iff (!rst_ni);
+  default clocking cb @(posedge clk_i);
+  endclocking
+
+  a_raise_after_ack_low :
+  assert property (!qsc_req_o ##1 qsc_req_o |-> $past(!qsc_ack_i));
+
+  a_test_in_window :
+  assert property (logic_ready_o && ctrl_busy_i |-> qsc_req_o && qsc_ack_i);
+
+  a_grant_is_run :
+  assert property (qsc_granted == (state_q == SCHED_RUN));
+
+  a_grant_from_wait :
+  assert property (qsc_grant_evt |-> $past(state_q == SCHED_WAIT) && run_req_o.valid);
+
+  a_wait_bound :
+  assert property (state_q == SCHED_WAIT && regs_i.qsc_timeout != '0 |->
+                   wait_cnt_q <= {1'b0, regs_i.qsc_timeout} + 17'd1);
+
+  a_request_when_idle :
+  assert property (run_req_o.valid |-> !ctrl_busy_i);
+
+  a_no_memory_window :
+  assert property (qsc_window == '0 && qsc_streams_out == '0 && !qsc_tables_out);
+
+  a_ready_after_post :
+  assert property (logic_ready_o |-> !post_busy_o && state_q != SCHED_POST);
+
+  a_defer_row :
+  assert property (defer_evt_o |-> defer_inc_o);
+
+  c_ack_stuck :
+  cover property (qsc_stuck_evt);
+`endif
 
 endmodule
