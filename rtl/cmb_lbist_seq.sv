@@ -271,8 +271,7 @@ module cmb_lbist_seq
   else $error("more than one segment under test");
 
   a_clk_en_segment :
-  assert property ((seg_clk_en_q & ~seg_se_q) != '0 || seg_se_q != '0 |->
-      ((seg_clk_en_q | seg_se_q) & ~(NSEG'(1) << seg_q)) == '0)
+  assert property (((seg_clk_en_q | seg_se_q) & ~(NSEG'(1) << seg_q)) == '0)
   else $error("segment output outside the segment under test");
 
   a_se_first :
