@@ -75,8 +75,7 @@ TS_BUSY, TS_TARGET_READY, TS_ACC_ERR, TS_RUN_BUSY, TS_RUN_DONE, TS_RUN_PASS, \
 TS_SEG = 10
 TS_SNAP_VALID = 13
 
-# fault kinds of the segment model, as the testbench passes them on
-FAULT_KINDS = ("cap_sa0", "cap_sa1", "cap_str", "cap_stf", "scan_sa0", "scan_sa1")
+FAULT_KINDS = lm.FAULT_KINDS
 
 # scheduler modes
 QSC_DELAY, QSC_NEVER = 0, 1
@@ -223,8 +222,9 @@ class Test:
     # segment faults
 
     def fault(self, seg, kind, chain, cell):
-        self.faults[seg].append(lm.Fault(kind, chain, cell))
-        self.emit("fault", seg, FAULT_KINDS.index(kind), chain, cell)
+        fault = lm.Fault(kind, chain, cell)
+        self.faults[seg].append(fault)
+        self.emit("fault", seg, fault.code, chain, cell)
 
     def clear_faults(self, seg=None):
         for s in range(self.nseg) if seg is None else (seg,):
@@ -232,11 +232,9 @@ class Test:
             self.emit("clrf", s)
 
     def random_fault(self, seg, rng=None):
-        rng = rng or self.rng
-        length = self.seg_len(seg)
-        chain = rng.randrange(self.nc - (1 if seg == 0 else 0))
-        cell = rng.randrange(length)
-        return rng.choice(FAULT_KINDS), chain, cell
+        """Kind, chain and cell of a random fault on a functional chain."""
+        fault = lm.random_fault(self.cfg, seg, rng or self.rng)
+        return fault.kind, fault.chain, fault.cell
 
     # job scheduler
 
@@ -313,9 +311,10 @@ class Test:
         if not entry.legal():
             return NOT_RUN, 0
         faults = self.faults[seg] if faults is None else faults
-        signature = lm.run_test(self.cfg, seg, entry, faults=tuple(faults)).signature
-        sig_mask = ones(self.cfg.misr_w)
-        return (PASS if signature == entry.signature & sig_mask else FAIL), signature
+        result = lm.run_test(self.cfg, seg, entry, faults=tuple(faults))
+        if result.signature is None:
+            raise lm.ModelError(f"signature of segment {seg} unknown, mask the X chain")
+        return result.outcome, result.signature
 
     def sw_run(self, seg, entry=None, index=None, check=True, limit=None):
         """Start a software run from the entry registers (entry) or from the ROM
@@ -355,8 +354,7 @@ class Test:
         entries = self.lists.get(seg, [])
         if index < len(entries):
             return entries[index]
-        return lm.Entry(patterns=0, div=0, gap=0, loc=False, dump=False, last=False,
-                        valid=False, seed=0, mask=0, signature=0)
+        return lm.Entry(patterns=0, div=0, gap=0, valid=False, seed=0)
 
     def record(self, seg, outcome, signature, index):
         rec = self.records[seg]
@@ -382,28 +380,15 @@ class Test:
 
     def post_expect(self):
         """Outcome of every test of POST in order, and the POST_RESULT fields."""
+        errors = {}
+        for addr in self.rom_errors:
+            errors.setdefault(addr >> 7, []).append((addr >> 3 & 0xF, addr & 7))
+        result = lm.post(self.cfg, self.lists, self.faults, errors)
         runs = []
-        failed = tested = 0
         for seg in range(self.nseg):
-            entries = self.lists.get(seg, [])
-            tested |= 1 << seg
-            if not entries or not entries[0].valid:
-                runs.append((seg, 0, NOT_RUN, 0))
-                failed |= 1 << seg
-                continue
-            for index, entry in enumerate(entries[:self.cfg.entries]):
-                errs = any(self.rom_addr(seg, index, w) in self.rom_errors for w in range(6))
-                if errs or not entry.legal():
-                    runs.append((seg, index, NOT_RUN, 0))
-                    failed |= 1 << seg
-                    break
-                outcome, signature = self.expect(seg, entry)
-                runs.append((seg, index, outcome, signature))
-                if outcome == FAIL:
-                    failed |= 1 << seg
-                if entry.last:
-                    break
-        return runs, failed, tested
+            for step in result.steps[seg]:
+                runs.append((seg, step.index, step.outcome, step.result.signature or 0))
+        return runs, result.failed, result.tested
 
     def post(self, limit=None, check=True, reset_cycles=4):
         """Reset with the strap set, wait for logic_ready_o and check the outcome."""

@@ -612,7 +612,8 @@ module tb_lbist_top;
     if (logic_ready !== 1'b1) begin
       fail($sformatf("logic_ready_o not seen within %0d cycles", limit));
     end else begin
-      $display("logic_ready_o in cycle %0d after the reset release", cycle - release_at);
+      // cycle has already counted the falling edge of the cycle that ends here
+      $display("logic_ready_o high in cycle %0d after the reset release", cycle - release_at - 1);
     end
   endtask
 
