@@ -180,7 +180,6 @@ module cmb_lbist_regs
   logic        [ENTRY_USED_WORDS-1:0][         31:0] entry_q;
   logic                                              start_q;
   logic                                              abort_q;
-  logic                                              pop_q;
   seg_record_t [            NSEG-1:0]                seg_record_q;
   logic        [            NSEG-1:0][MAX_SIG_W-1:0] seg_sig_q;
 
@@ -319,12 +318,13 @@ module cmb_lbist_regs
   logic err_write;
   logic event_write;
 
-  assign ctrl_write  = wr_ok & (acc_index == IDX_CTRL);
-  assign start       = ctrl_write & acc_wdata[CTRL_START];
-  assign abort       = ctrl_write & acc_wdata[CTRL_ABORT] & run_active;
-  assign pop         = wr_ok & (acc_index == IDX_DUMP_POP) & acc_wdata[0] & hw_i.dump.valid;
+  assign ctrl_write = wr_ok & (acc_index == IDX_CTRL);
+  assign start = ctrl_write & acc_wdata[CTRL_START];
+  assign abort = ctrl_write & acc_wdata[CTRL_ABORT] & run_active;
+  assign pop         = acc_valid & acc_write & acc_strb_ok & (acc_index == IDX_DUMP_POP) &
+      acc_wdata[0] & hw_i.dump.valid;
   assign entry_write = wr_ok & (acc_index >= IDX_ENTRY0) & (acc_index <= IDX_ENTRY5);
-  assign err_write   = wr_ok & (acc_index == IDX_ERR);
+  assign err_write = wr_ok & (acc_index == IDX_ERR);
   assign event_write = wr_ok & (acc_index == IDX_EVENT);
 
   // results
@@ -478,11 +478,9 @@ module cmb_lbist_regs
     if (!rst_ni) begin
       start_q <= 1'b0;
       abort_q <= 1'b0;
-      pop_q   <= 1'b0;
     end else begin
       start_q <= start;
       abort_q <= abort;
-      pop_q   <= pop;
     end
   end
 
@@ -532,7 +530,9 @@ module cmb_lbist_regs
     sw_o.slice_period_we = slice_period_we_q;
     sw_o.qsc_timeout     = qsc_timeout_q;
     sw_o.seg_en          = seg_en_q;
-    sw_o.dump_pop        = pop_q;
+    // The pop leaves unregistered, so that an access served in the next cycle already sees the
+    // new head. A DUMP_POP write can only be refused for its strobe, which the decode includes.
+    sw_o.dump_pop        = pop;
   end
 
   assign lbist_err_o = err_q;
@@ -584,7 +584,7 @@ module cmb_lbist_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.start |-> $past(wr_ok));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sw_o.start |-> run_status_q.busy && 32'(sw_o.run_seg) < NSEG);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.dump_pop |-> $past(hw_i.dump.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.dump_pop |-> hw_i.dump.valid && wr_ok);
 
   // one software run at a time
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_result |-> run_status_q.busy);
