@@ -3,6 +3,8 @@ include tools/flow.mk
 TOP       := cmb_top
 RTL_F     := rtl/cmb_top.f
 SMALL_F   := rtl/cmb_top_small.f
+LBIST_TOP := cmb_lbist_top
+LBIST_F   := rtl/cmb_lbist_top.f
 BUILD     := build
 PYTHON    ?= python3
 VERILATOR ?= verilator
@@ -23,6 +25,8 @@ lint:
 	$(SLANG) --top cmb_top_small -F $(SMALL_F) --error-limit 50
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_collar_hist -F rtl/cmb_collar_hist.f lint/waivers.vlt
 	$(SLANG) --top cmb_collar_hist -F rtl/cmb_collar_hist.f --error-limit 50
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(LBIST_TOP) -F $(LBIST_F) lint/waivers.vlt
+	$(SLANG) --top $(LBIST_TOP) -F $(LBIST_F) --error-limit 50
 
 test:
 	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS) --skip $(TEST_SKIP)
@@ -31,7 +35,8 @@ elab:
 	mkdir -p $(BUILD)/elab
 	$(call ELAB_RUN,$(TOP),$(RTL_F)) > $(BUILD)/elab/$(TOP).log 2>&1 || (cat $(BUILD)/elab/$(TOP).log; exit 1)
 	$(call ELAB_RUN,cmb_top_small,$(SMALL_F)) > $(BUILD)/elab/cmb_top_small.log 2>&1 || (cat $(BUILD)/elab/cmb_top_small.log; exit 1)
-	@echo "elab: $(TOP) and cmb_top_small clean"
+	$(call ELAB_RUN,$(LBIST_TOP),$(LBIST_F)) > $(BUILD)/elab/$(LBIST_TOP).log 2>&1 || (cat $(BUILD)/elab/$(LBIST_TOP).log; exit 1)
+	@echo "elab: $(TOP), cmb_top_small and $(LBIST_TOP) clean"
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
