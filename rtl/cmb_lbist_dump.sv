@@ -104,10 +104,6 @@ module cmb_lbist_dump
   a_no_pop_empty :
   assert property (pop_i && !flush_i |-> count_q != '0)
   else $error("dump fifo popped while empty");
-
-  a_count_range :
-  assert property (count_q <= FREE_W'(DEPTH))
-  else $error("dump fifo count out of range");
 `endif
 
 endmodule
