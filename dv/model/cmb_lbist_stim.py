@@ -440,6 +440,10 @@ class Test:
             limit = length * entry.div + 2 * entry.gap + 64
         self.emit("mcost", number, entry.patterns * self.period(seg, entry), limit, name)
 
+    def wait_tests(self, count, limit):
+        """Wait until count tests have ended since the last monitor_clear."""
+        self.emit("twait", count, limit)
+
     def tests(self, count):
         """Exactly count tests seen since the last monitor_clear."""
         self.emit("tcount", count)

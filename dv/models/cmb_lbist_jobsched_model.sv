@@ -141,7 +141,7 @@ module cmb_lbist_jobsched_model #(
       if (req_q === 1'b1 && req_i !== 1'b1 && ack_q !== 1'b1) begin
         report("request withdrawn before its acknowledge");
       end
-      if (job_start_o && req_i === 1'b1) report("job started while the request is high");
+      if (job_start_o && req_q === 1'b1) report("job started while the request is high");
       req_q <= req_i;
     end
     ack_q <= ack_o;

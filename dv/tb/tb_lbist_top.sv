@@ -229,8 +229,9 @@ module tb_lbist_top;
   // Outputs at their reset values while rst_ni is low, and known once it is high.
   bit x_reported;
   bit reset_reported;
+  bit rst_n_q;
   always @(negedge clk) begin
-    if (rst_n === 1'b0 && cycle > 0) begin
+    if (rst_n === 1'b0 && !rst_n_q && cycle > 0) begin
       if (!reset_reported && ({seg_test, seg_clk_en, seg_se, seg_xb, seg_iso, seg_rst_n,
                                scan_in, qsc_req, rom_req.valid, logic_ready, lbist_err,
                                eng_fence, irq} !== '0 || pready !== 1'b0)) begin
@@ -329,7 +330,6 @@ module tb_lbist_top;
   test_rec_t recs[$];
   test_rec_t cur;
   bit in_test;
-  bit rst_n_q;
   bit ack_q;
   bit capture_q;
   longint post_ref;
@@ -743,6 +743,16 @@ module tb_lbist_top;
         if (read_args(1)) begin
           if (recs.size() != int'(arg[0])) begin
             fail($sformatf("%0d tests seen, expected %0d", recs.size(), arg[0]));
+          end
+        end
+        "twait":
+        if (read_args(2)) begin
+          longint start;
+          start = cycle;
+          while (recs.size() < int'(arg[0]) && cycle - start < longint'(arg[1])) @(posedge clk);
+          if (recs.size() < int'(arg[0])) begin
+            fail($sformatf("%0d tests seen within %0d cycles, expected %0d", recs.size(), arg[1],
+                           arg[0]));
           end
         end
         "xwatch":
