@@ -211,7 +211,7 @@ chain ``c`` is the parity of ``S(j) & TAP[c]``. Row ``TAP[c]`` of the phase
 shifter has bit ``k`` set when the coefficient of ``x^31`` in
 ``x^(k + c*2^26) mod p`` is one, so chain ``c`` sees the sequence of bit 31
 of chain 0 ``c*2^26`` steps later and no two chains overlap within a test of
-at most 1024 times 65,535 strobes. The table, its generator and its rows for
+at most 1024 times 65,536 strobes. The table, its generator and its rows for
 64 chains are given in ``doc/lbist_taps.rst``.
 
 Response side
@@ -242,7 +242,8 @@ of the unload of pattern ``P`` into the dump FIFO, with its strobe index ``k``
 not take its slice, so the unload takes at least ``L*D`` cycles and its
 exact length depends on the reads. No slice is dropped or repeated. The test
 then ends as any other, but the run, and its quiesce window, end only when
-the FIFO is empty. POST and slices ignore DUMP.
+the FIFO is empty after the segment's ``seg_iso_o`` has fallen. POST and
+slices ignore DUMP.
 
 Test-data ROM
 -------------
@@ -253,7 +254,9 @@ request with exactly one cycle of ``rom_rsp_i.valid``, at least one cycle
 after the request and in request order, with the data word and an error flag.
 It takes a request in every cycle. The controller reads the six words of an
 entry with six requests in consecutive cycles and waits for all six
-responses, also when one of them has an error.
+responses, also when one of them has an error. The ROM shares ``rst_ni``: a
+reset drops every request in flight, and no response is given after the
+reset to a request made before it.
 
 .. table::
 
@@ -316,13 +319,17 @@ A test that reaches the compare writes its segment's record: ``STATUS``,
 the signature, and for a FAIL the fail count and ``FAIL_ENTRY``. NOT_RUN
 writes the status, the fail count and ``FAIL_ENTRY``. ABORTED of an
 isolated segment writes the status only. Nothing else writes a record.
-``lbist_err_o`` and ``eng_fence_o`` rise in the cycle after the outcome is
-decided, together with the record and the events, and stay high until
+``lbist_err_o`` and ``eng_fence_o`` stay high until
 software clears them through ``ERR``. Every later FAIL or NOT_RUN raises them
 again, also one decided in the cycle in which the clear acts.
 
-A NOT_RUN is decided when the sixth response of the entry has arrived, and
-the segment is not isolated.
+The outcome of a test is decided in the cycle in which its ``seg_iso_o``
+falls (``E+R+3``), and a NOT_RUN in the cycle after the sixth response of
+the entry, with the segment not isolated. A DEFERRED is decided in the cycle
+after the acknowledge, or in the cycle in which the time-out expires. The
+record, ``RUN_STATUS``, the events and the counters change at the end of the
+deciding cycle, so ``lbist_err_o`` and ``eng_fence_o`` rise in the next
+cycle.
 
 POST
 ----
@@ -332,23 +339,32 @@ until the segment's first test, and POST tests segments 0 to ``NSEG-1`` in
 order, each with every entry of its list. The first test of a segment
 releases its reset at ``I+2``. A NOT_RUN ends the segment's list and POST
 goes on with the next segment. The entry after the current one is fetched
-while the current test runs, so back-to-back tests of POST cost no fetch.
-When the last test has ended (``seg_iso_o`` fallen) or the last NOT_RUN is
-decided, POST is over: in the next cycle ``logic_ready_o`` rises,
-``STATUS.POST_BUSY`` falls, ``EVENT.POST_DONE`` is set, and every segment
-still held leaves reset. ``POST_RESULT`` gives the segments with a FAIL or
-NOT_RUN and the segments tested.
+while the current test runs, so back-to-back tests of POST cost no fetch. A
+fetched entry is judged only in the cycle after the running test has ended
+(its ``seg_iso_o`` fallen): a legal entry raises its ``seg_iso_o`` in that
+cycle, and an illegal or unreadable one is decided as NOT_RUN in it, so
+records and outcomes follow the order of the tests. When the last test has
+ended or the last NOT_RUN is decided, POST is over: in the next cycle
+``logic_ready_o`` rises, ``STATUS.POST_BUSY`` falls, ``EVENT.POST_DONE`` is
+set, and every segment still held leaves reset. ``POST_RESULT`` gives the
+segments with a FAIL or NOT_RUN and the segments whose list POST has
+finished (every segment after a whole POST). POST leaves the segments' next
+slice entries at 0.
 
 With the strap low, ``seg_rst_no`` and ``logic_ready_o`` rise in the third
 cycle after the release of ``rst_ni`` (the release edge is the end of cycle
-0, so they are high from cycle 2 on) and no test is run.
+0, so they are high from cycle 2 on) and no test is run. ``POST_RESULT``
+then reads zero and ``EVENT.POST_DONE`` is not set.
 
 The fixed cost of one test is the number of cycles up to the fall of its
 ``seg_iso_o``, less ``P*(L*D+2G+C)``, counted from the release of ``rst_ni``
 for the first test of POST, from the fall of the previous test's
-``seg_iso_o`` for a later test of POST, and from the first cycle in which
-``qsc_ack_i`` is high for a slice or a software run. It is at most
-``L*D+2G+64`` when the ROM answers each word within four cycles.
+``seg_iso_o`` or the previous NOT_RUN decision, whichever is later, for a
+later test of POST, and from the first cycle in which ``qsc_ack_i`` is high
+for a slice or a software run. When the ROM answers each word within four
+cycles it is at most ``L*D+2G+64`` for ``R`` up to 16, which holds in every
+shipped configuration, and at most ``L*D+G+R+48`` in general. Dump runs,
+which wait for the reads, are not bound by it.
 
 Quiesce handshake and slices
 ----------------------------
@@ -364,17 +380,21 @@ is first sampled high).
 
 A request is never withdrawn before its acknowledge. When ``QSC_TIMEOUT``
 cycles have passed since the request rose without an acknowledge,
-``EVENT.QSC_TIMEOUT`` is set and the time-out counted, the slice or software
-run ends as DEFERRED at once, and the request stays high until the
+``EVENT.QSC_TIMEOUT`` is set and the time-out counted, a slice ends as
+DEFERRED at once, and the request stays high until the
 acknowledge rises. That grant is released unused: the request falls in the
 next cycle. An acknowledge seen high in the cycle the time-out expires is a
 grant. ``QSC_TIMEOUT`` of zero disables the time-out. After an ``rst_ni``
 reset the first request rises only when the acknowledge has been low for
 ``QSC_TIMEOUT`` cycles in a row (at least one).
 
-The request falls in the cycle after the test's ``seg_iso_o`` falls, after
-the NOT_RUN decision, or in the cycle after the acknowledge when the window
-is not used.
+The request falls in the cycle after the run's decision: after its test's
+``seg_iso_o`` has fallen and, for a dump run, the FIFO is empty, after the
+NOT_RUN decision, or in the cycle after the acknowledge when the window is
+not used. When the acknowledge does not fall within ``QSC_TIMEOUT`` cycles
+of the fall of the request (or, after reset, of the first cycle), the
+``QSC_TIMEOUT`` event is set and counted once, and the block goes on
+waiting, as in the memory BIST.
 
 The slicing timer counts ``clk_i`` cycles after POST while ``SLICE_PERIOD``
 is non-zero, ``SEG_EN`` is non-zero and no slice is due or running. When it
@@ -391,46 +411,67 @@ Every deferred slice increments ``DEFER_CNT.DEFERRED``. Eight deferred
 slices in a row set ``EVENT.DEFER`` and restart the run of eight. A slice
 that runs a test ends the run of deferrals.
 
-When the handshake is free, a waiting software run is served before a due
-slice. Both are sampled in the cycle the handshake becomes free.
+A waiting software run and a due slice are sampled in every cycle in which
+the handshake is free, and the software run is served first. ``SEG_EN`` and
+``seg_live_i`` are sampled together at the acknowledge.
 
 Software runs
 -------------
 
 A write of ``CTRL.START`` starts a software run on segment ``RUN_CFG.SEG``
 with entry ``RUN_CFG.ENTRY`` of the ROM, or with the entry registers when
-``RUN_CFG.FROM_REGS`` is set. The start clears ``RUN_STATUS`` and the run
-signature and sets ``RUN_STATUS.BUSY``. The run waits for a window as above.
-At the acknowledge a live segment ends the run as DEFERRED. Otherwise the
-entry is fetched (from the ROM, or copied from the registers) and run. At its
-end ``RUN_STATUS`` gives the outcome with DONE set, ``RUN_SIG`` the signature
-of an executed test, and ``EVENT.RUN_DONE`` is set. A software run on a
-segment not enabled in ``SEG_EN`` is allowed.
+``RUN_CFG.FROM_REGS`` is set. The start loads ``RUN_STATUS`` with BUSY set,
+OUTCOME zero, DONE clear and SEG, ENTRY and FROM_REGS from ``RUN_CFG``, and
+clears the run signature. The run waits for a window as above. At the
+acknowledge a live segment ends the run as DEFERRED. Otherwise the entry is
+fetched (from the ROM, or copied from the registers) and run. At its end
+``RUN_STATUS`` gives the outcome with DONE set and BUSY clear, ``RUN_SIG``
+the signature of a test that reached the compare, and ``EVENT.RUN_DONE`` is
+set, whatever the outcome. A software run on a segment not enabled in
+``SEG_EN`` is allowed. ``FAIL_ENTRY`` of a run takes ``RUN_CFG.ENTRY``,
+also for a run from the entry registers.
+
+A software run that has not been granted a window ``QSC_TIMEOUT`` cycles
+after its start ends as DEFERRED, also when the handshake is still held by
+an earlier request or waits for an acknowledge to fall. Its request, if it
+has risen, stays high until the acknowledge and that grant is released
+unused. ``EVENT.QSC_TIMEOUT`` and ``DEFER_CNT.TIMEOUTS`` count only the
+handshake's own time-outs.
 
 Aborts
 ~~~~~~
 
-``CTRL.ABORT`` acts on a software run and is ignored otherwise. Its outcome
-depends on where the run is when the write acts.
+``CTRL.ABORT`` acts on a software run and is ignored otherwise. An abort
+written in the access phase whose first cycle is ``n`` acts in cycle
+``a = n+1`` (the cycle in which ``pready_o`` is high), and its outcome
+depends on where the run is in that cycle.
 
 .. table::
 
    ================================ =========================================================
-   the run is                       effect of the abort
+   the run is in cycle ``a``        effect of the abort
    ================================ =========================================================
-   waiting for the acknowledge      ABORTED at once, no record; the request stays until the
-                                    acknowledge and that grant is released unused
-   fetching its entry               ABORTED when the last response has arrived, no record,
-                                    the window is released
-   isolating (``I`` to ``I+4``)     the release follows at once, ABORTED, status recorded
-   in the load or the patterns      the test stops after its next strobe: the cycle after
-                                    that strobe is the first of the release (as ``E``),
+   waiting for its window, or in    ABORTED at once, no record; a request that has risen
+   the cycle of the acknowledge     stays until the acknowledge and that grant is released
+                                    unused
+   fetching its entry               ABORTED in the cycle after the sixth response, no
+                                    record, the window is released
+   isolating (``I`` to ``I+4``)     cycle ``a`` is taken as ``E`` and the release follows
+                                    (``seg_test_o`` does not rise if ``a`` is ``I``),
                                     ABORTED, status recorded
-   stalled in a dump unload         the release follows at once, the FIFO is flushed,
-                                    ABORTED, status recorded
-   after the last strobe            ignored, except in a dump run that still holds slices,
-                                    which ends at once as ABORTED with the FIFO flushed
+   in the load or the patterns      the test stops after the first strobe in or after cycle
+                                    ``a``, even if it is the last strobe of the test: the
+                                    cycle after that strobe is ``E``, ABORTED, status
+                                    recorded
+   stalled in a dump unload         cycle ``a`` is taken as ``E``, ABORTED, status recorded
+   past the last strobe             ignored, the compare gives the outcome
    ================================ =========================================================
+
+Every abort of a dump run that acts before the run's end flushes the dump
+FIFO, together with the slices still on their way to it. Past the last
+strobe it flushes the FIFO and ends the run once the segment is released,
+with the outcome of the compare. A START and an ABORT in one ``CTRL`` write
+with no run active start a run and ignore the abort.
 
 Dump FIFO
 ~~~~~~~~~
@@ -494,7 +535,12 @@ Outcome and status codes are those of the outcomes table, with 0 for none.
 offset 0x08C+16s are unmapped. ``irq_o`` is high while ``EVENT & IRQ_EN`` is
 non-zero. ``EVENT.FAIL`` is set by every FAIL and NOT_RUN, whatever started
 the test. ``EVENT.ABORTED`` and ``EVENT.RUN_DONE`` are set by software runs,
-``EVENT.SLICE_DONE`` by a slice that ran a test.
+``EVENT.SLICE_DONE`` by a slice whose test reached the compare.
+``SEG_EN`` bits at or above ``NSEG`` read zero. ``STATUS.SLICE_BUSY`` is
+high while the window of a slice is requested or held, and
+``STATUS.DUMP_BUSY`` from the first isolation cycle of a dump run to its
+end. A slice that ends NOT_RUN is not deferred and ends a run of
+deferrals.
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
@@ -507,7 +553,8 @@ refused:
   write with ``pstrb_i`` other than 4'hF;
 * a write to ``CTRL`` with START set while a software run is active, while
   ``logic_ready_o`` is low, or with ``RUN_CFG.SEG`` at or above ``NSEG``, or
-  with ``RUN_CFG.ENTRY`` at or above ``entries`` when FROM_REGS is clear;
+  with ``RUN_CFG.ENTRY`` at or above ``entries`` when FROM_REGS is clear, or
+  with FROM_REGS set and an illegal entry in ``ENTRY0`` to ``ENTRY5``;
 * a write to ``RUN_CFG`` or to ``ENTRY0`` to ``ENTRY5`` while a software run
   is active.
 
