@@ -30,6 +30,7 @@ module cmb_lbist_regs
 
     // units
     input  regs_in_t  hw_i,
+    input  logic      result_last_i,
     output regs_out_t sw_o,
 
     // outputs of the block
@@ -160,33 +161,38 @@ module cmb_lbist_regs
   assign acc_strb_ok = ~apb_access | apb_strb_ok_q;
 
   // register state
-  run_cfg_t                                          run_cfg_q;
-  logic        [      NUM_EVENTS-1:0]                event_q;
-  logic        [      NUM_EVENTS-1:0]                irq_en_q;
-  logic                                              irq_q;
-  run_status_t                                       run_status_q;
-  logic        [       MAX_SIG_W-1:0]                run_sig_q;
-  logic                                              err_q;
-  logic                                              fence_q;
-  logic        [                23:0]                slice_period_q;
-  logic                                              slice_period_we_q;
-  logic        [                15:0]                qsc_timeout_q;
-  logic        [         MAX_SEG-1:0]                seg_en_q;
-  logic        [                15:0]                defer_cnt_q;
-  logic        [                15:0]                timeout_cnt_q;
-  logic        [         MAX_SEG-1:0]                post_failed_q;
-  logic        [         MAX_SEG-1:0]                post_tested_q;
-  logic                                              post_done_q;
-  logic        [ENTRY_USED_WORDS-1:0][         31:0] entry_q;
-  logic                                              start_q;
-  logic                                              abort_q;
-  seg_record_t [            NSEG-1:0]                seg_record_q;
-  logic        [            NSEG-1:0][MAX_SIG_W-1:0] seg_sig_q;
+  run_cfg_t                                               run_cfg_q;
+  logic             [      NUM_EVENTS-1:0]                event_q;
+  logic             [      NUM_EVENTS-1:0]                irq_en_q;
+  logic                                                   irq_q;
+  run_status_t                                            run_status_q;
+  logic             [       MAX_SIG_W-1:0]                run_sig_q;
+  logic                                                   err_q;
+  logic                                                   fence_q;
+  logic             [                23:0]                slice_period_q;
+  logic                                                   slice_period_we_q;
+  logic             [                15:0]                qsc_timeout_q;
+  logic             [         MAX_SEG-1:0]                seg_en_q;
+  logic             [                15:0]                defer_cnt_q;
+  logic             [                15:0]                timeout_cnt_q;
+  logic             [         MAX_SEG-1:0]                post_failed_q;
+  logic             [         MAX_SEG-1:0]                post_tested_q;
+  logic                                                   post_done_q;
+  logic             [ENTRY_USED_WORDS-1:0][         31:0] entry_q;
+  logic                                                   start_q;
+  logic                                                   abort_q;
+  seg_record_t      [            NSEG-1:0]                seg_record_q;
+  logic             [            NSEG-1:0][MAX_SIG_W-1:0] seg_sig_q;
 
   // the software run is active from an accepted start to its result
-  logic                                              run_active;
+  logic                                                   run_active;
+  cmb_lbist_entry_t                                       regs_entry;
 
-  assign run_active = run_status_q.busy;
+  assign run_active           = run_status_q.busy;
+  assign regs_entry.ctl       = cmb_lbist_ctl_word_t'(entry_q[0]);
+  assign regs_entry.seed      = entry_q[1];
+  assign regs_entry.mask      = {entry_q[3], entry_q[2]};
+  assign regs_entry.signature = {entry_q[5], entry_q[4]};
 
   // segment records
   logic [2:0] seg_index;
@@ -290,7 +296,10 @@ module cmb_lbist_regs
   logic wr_ok;
 
   assign start_bad = run_active | ~hw_i.logic_ready | 32'(run_cfg_q.seg) >= NSEG |
-      (~run_cfg_q.from_regs & 32'(run_cfg_q.entry) >= CFG.entries);
+      (~run_cfg_q.from_regs & 32'(run_cfg_q.entry) >= CFG.entries) |
+      (run_cfg_q.from_regs & ~entry_legal(
+      regs_entry
+  ));
 
   always_comb begin
     writable    = 1'b1;
@@ -408,16 +417,17 @@ module cmb_lbist_regs
       run_status_q <= '0;
       run_sig_q    <= '0;
     end else if (start) begin
-      run_status_q      <= '0;
-      run_status_q.busy <= 1'b1;
-      run_sig_q         <= '0;
+      run_status_q.outcome   <= OUT_NONE;
+      run_status_q.done      <= 1'b0;
+      run_status_q.busy      <= 1'b1;
+      run_status_q.seg       <= run_cfg_q.seg;
+      run_status_q.entry     <= run_cfg_q.entry;
+      run_status_q.from_regs <= run_cfg_q.from_regs;
+      run_sig_q              <= '0;
     end else if (sw_result) begin
-      run_status_q.outcome   <= result.outcome;
-      run_status_q.done      <= 1'b1;
-      run_status_q.busy      <= 1'b0;
-      run_status_q.seg       <= result.seg;
-      run_status_q.entry     <= result.entry;
-      run_status_q.from_regs <= result.from_regs;
+      run_status_q.outcome <= result.outcome;
+      run_status_q.done    <= 1'b1;
+      run_status_q.busy    <= 1'b0;
       if (executed) run_sig_q <= result.signature & SIG_BITS;
     end
   end
@@ -444,11 +454,14 @@ module cmb_lbist_regs
     end else begin
       if (hw_i.defer_inc && defer_cnt_q != '1) defer_cnt_q <= defer_cnt_q + 16'd1;
       if (hw_i.timeout_evt && timeout_cnt_q != '1) timeout_cnt_q <= timeout_cnt_q + 16'd1;
-      if (post_result && (executed || result.outcome == OUT_NOT_RUN)) begin
+      if (post_result && (result_last_i || result.outcome == OUT_NOT_RUN)) begin
         post_tested_q[result.seg] <= 1'b1;
       end
       if (post_result && failed) post_failed_q[result.seg] <= 1'b1;
-      if (hw_i.post_done_evt) post_done_q <= 1'b1;
+      if (hw_i.post_done_evt) begin
+        post_tested_q <= SEG_BITS;
+        post_done_q   <= 1'b1;
+      end
     end
   end
 
@@ -522,10 +535,7 @@ module cmb_lbist_regs
     sw_o.run_entry       = run_cfg_q.entry;
     sw_o.run_from_regs   = run_cfg_q.from_regs;
     sw_o.abort           = abort_q;
-    sw_o.entry.ctl       = cmb_lbist_ctl_word_t'(entry_q[0]);
-    sw_o.entry.seed      = entry_q[1];
-    sw_o.entry.mask      = {entry_q[3], entry_q[2]};
-    sw_o.entry.signature = {entry_q[5], entry_q[4]};
+    sw_o.entry           = regs_entry;
     sw_o.slice_period    = slice_period_q;
     sw_o.slice_period_we = slice_period_we_q;
     sw_o.qsc_timeout     = qsc_timeout_q;
@@ -586,7 +596,10 @@ module cmb_lbist_regs
                    sw_o.start |-> run_status_q.busy && 32'(sw_o.run_seg) < NSEG);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_o.dump_pop |-> hw_i.dump.valid && wr_ok);
 
-  // one software run at a time
+  // one software run at a time, and its result is the one started
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   sw_result |-> result.from_regs == run_status_q.from_regs &&
+                   result.seg == run_status_q.seg);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_result |-> run_status_q.busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !run_status_q.busy);
 

@@ -165,6 +165,7 @@ module cmb_lbist_top
       .tap_ack_o    (bus_ack),
       .tap_rsp_o    (bus_rsp),
       .hw_i         (regs_in),
+      .result_last_i(ctrl_result_last),
       .sw_o         (regs_out),
       .lbist_err_o  (lbist_err_o),
       .eng_fence_o  (eng_fence_o),
