@@ -226,7 +226,7 @@ default one unless the table names another.
    ``lbist_period``          pattern period for ``D`` of 1, 2, 4 and 8 and both capture   small
                              modes, strobes between captures, captures per test
    ``lbist_fixed_cost``      fixed cost of a test in POST and in slices against           default
-                             ``L*D+2G+64``
+                             ``L*D+G+R+48`` and ``L*D+2G+64``
    ``lbist_random``          200 random entries with and without one fault of a random    small,
                              kind and place, signature and verdict against the model      mixed
    ``lbist_mixed_slices``    slices over segments of 9, 1, 23 and 64 cells and 40 chains  mixed

@@ -412,6 +412,7 @@ class Result:
     dump_unknown: list = field(default_factory=list)
     strobes: int = 0
     captures: int = 0
+    slices: list = field(default_factory=list)
 
     @property
     def known(self):
@@ -432,8 +433,24 @@ def _fold_word(cfg, words):
     return value
 
 
-def run_test(cfg, seg, entry, faults=(), functional_state=None):
-    """Signature and dump of one entry on one segment, as the block computes them."""
+def _transpose(outs, unknown_outs, chains, length):
+    slices = []
+    for index in range(length):
+        bit = length - 1 - index
+        bits = 0
+        unknown = 0
+        for chain in chains:
+            bits |= (outs[chain] >> bit & 1) << chain
+            unknown |= (unknown_outs[chain] >> bit & 1) << chain
+        slices.append((bits & ~unknown, unknown))
+    return slices
+
+
+def run_test(cfg, seg, entry, faults=(), functional_state=None, slices=False):
+    """Signature and dump of one entry on one segment, as the block computes them.
+
+    With slices set, the result also lists every unmasked slice of every unload as
+    (pattern, index, bits, unknown bits)."""
     cfg = CONFIGS[cfg] if isinstance(cfg, str) else cfg
     _check_entry(cfg, seg, entry)
     if not entry.legal():
@@ -455,6 +472,7 @@ def run_test(cfg, seg, entry, faults=(), functional_state=None):
     unknown = False
     dump = []
     dump_unknown = []
+    all_slices = []
 
     for window in range(patterns + 1):
         shift = longest * (patterns - window)
@@ -468,21 +486,19 @@ def run_test(cfg, seg, entry, faults=(), functional_state=None):
                     unknown = True
             misr = reduce_mod(misr << longest ^ _fold_word(cfg, folded), cfg.misr_poly,
                               width, table)
-            if window == patterns and entry.dump:
-                for index in range(longest):
-                    bit = longest - 1 - index
-                    slice_bits = 0
-                    slice_unknown = 0
-                    for chain in used:
-                        slice_bits |= (outs[chain] >> bit & 1) << chain
-                        slice_unknown |= (unknown_outs[chain] >> bit & 1) << chain
-                    dump.append((index, slice_bits & ~slice_unknown))
-                    dump_unknown.append(slice_unknown)
+            if (window == patterns and entry.dump) or slices:
+                unload = _transpose(outs, unknown_outs, used, longest)
+                if slices:
+                    all_slices += [(window, index, bits, unknown)
+                                   for index, (bits, unknown) in enumerate(unload)]
+                if window == patterns and entry.dump:
+                    dump = [(index, bits) for index, (bits, _) in enumerate(unload)]
+                    dump_unknown = [unknown for _, unknown in unload]
         if window < patterns:
             segment.capture(entry.captures)
 
     result = Result(NOT_RUN, dump=dump, dump_unknown=dump_unknown, strobes=total,
-                    captures=patterns * entry.captures)
+                    captures=patterns * entry.captures, slices=all_slices)
     if unknown:
         result.outcome = None
         return result
@@ -732,8 +748,12 @@ def load_cycles(length, div, gap):
     return gap + length * div
 
 
-def fixed_cost_limit(length, div, gap):
-    return length * div + 2 * gap + 64
+def fixed_cost_limit(length, div, gap, reset_cycles=16):
+    """Bound of the fixed cost of a test with a ROM answering within four cycles."""
+    limit = length * div + gap + reset_cycles + 48
+    if reset_cycles <= 16:
+        limit = min(limit, length * div + 2 * gap + 64)
+    return limit
 
 
 def test_cycles(cfg, seg, entry):

@@ -320,7 +320,9 @@ def test_cycle_formulas():
     assert strobes[8] == 24 + 3 + 3 + 2 + 1 - 1 + 1
     assert strobes[-1] == times["E"] - 1
     assert lm.capture_cycles(SMALL, 0, entry) == [27, 28, 51, 52, 75, 76]
-    assert lm.fixed_cost_limit(1024, 8, 7) == 8192 + 14 + 64
+    assert lm.fixed_cost_limit(1024, 8, 7) == 8192 + 7 + 16 + 48
+    assert lm.fixed_cost_limit(8, 1, 7, 4) == 8 + 7 + 4 + 48
+    assert lm.fixed_cost_limit(8, 1, 1, 255) == 8 + 1 + 255 + 48
 
 
 def test_default_post_is_fast():
