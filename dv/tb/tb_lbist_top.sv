@@ -209,7 +209,9 @@ module tb_lbist_top;
       end
     end
 
-    always @(posedge clk) seg_errors[s] <= u_seg.errors();
+    always @(posedge clk) begin
+      seg_errors[s] <= int'(u_seg.clamp_error) + int'(u_seg.reset_error) + int'(u_seg.gate_error);
+    end
   end
 
   // checks
@@ -230,7 +232,9 @@ module tb_lbist_top;
   bit x_reported;
   bit reset_reported;
   bit rst_n_q;
+  bit armed;
   always @(negedge clk) begin
+    if (rst_n === 1'b0) armed <= 1'b1;
     if (rst_n === 1'b0 && !rst_n_q && cycle > 0) begin
       if (!reset_reported && ({seg_test, seg_clk_en, seg_se, seg_xb, seg_iso, seg_rst_n,
                                scan_in, qsc_req, rom_req.valid, logic_ready, lbist_err,
@@ -241,7 +245,7 @@ module tb_lbist_top;
              seg_test, seg_clk_en, seg_se, seg_xb, seg_iso, seg_rst_n, scan_in, qsc_req,
              rom_req.valid, logic_ready, lbist_err, eng_fence, irq, pready));
       end
-    end else if (rst_n === 1'b1 && !x_reported) begin
+    end else if (rst_n === 1'b1 && armed && !x_reported) begin
       if ($isunknown({seg_test, seg_clk_en, seg_se, seg_xb, seg_iso, seg_rst_n, scan_in, qsc_req,
                       rom_req.valid, logic_ready, lbist_err, eng_fence, irq, pready})) begin
         x_reported = 1'b1;
@@ -259,19 +263,19 @@ module tb_lbist_top;
 
   // segment rules
   property p_one_isolated;
-    @(negedge clk) disable iff (rst_n !== 1'b1) $onehot0(seg_iso);
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed) $onehot0(seg_iso);
   endproperty
   property p_test_inside_iso;
-    @(negedge clk) disable iff (rst_n !== 1'b1) (seg_test & ~seg_iso) == '0;
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed) (seg_test & ~seg_iso) == '0;
   endproperty
   property p_clocks_inside_test;
-    @(negedge clk) disable iff (rst_n !== 1'b1) ((seg_clk_en | seg_se) & ~seg_test) == '0;
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed) ((seg_clk_en | seg_se) & ~seg_test) == '0;
   endproperty
   property p_xb_with_iso;
-    @(negedge clk) disable iff (rst_n !== 1'b1) seg_xb == seg_iso;
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed) seg_xb == seg_iso;
   endproperty
   property p_test_in_window;
-    @(negedge clk) disable iff (rst_n !== 1'b1)
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed)
         (logic_ready && seg_iso != '0) |-> (qsc_req && qsc_ack);
   endproperty
 
@@ -859,12 +863,13 @@ module tb_lbist_top;
   initial begin
     string path;
     cycle = 0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     post_en = 1'b0;
     errors = 0;
     first_error = "";
     x_reported = 1'b0;
     reset_reported = 1'b0;
+    armed = 1'b0;
     in_test = 1'b0;
     post_ref = -1;
     ack_ref = -1;
@@ -886,6 +891,9 @@ module tb_lbist_top;
       fail($sformatf("cannot open %s", path));
       finish_test();
     end
+    // a falling edge of rst_ni at the start, so that a 2-state run with random
+    // flop values also resets asynchronously before the first clock edge
+    #1 rst_n = 1'b0;
     repeat (2) @(posedge clk);
     run_commands();
     finish_test();
