@@ -319,16 +319,34 @@ class Test:
     def sw_run(self, seg, entry=None, index=None, check=True, limit=None):
         """Start a software run from the entry registers (entry) or from the ROM
         (index), wait for DONE and check the outcome, the signature and the record."""
-        from_regs = entry is not None
-        if from_regs:
+        self.sw_start(seg, entry, index)
+        return self.sw_finish(seg, entry, index, check=check, limit=limit)
+
+    def sw_start(self, seg, entry=None, index=None):
+        """Program the run and write START, which is expected to be accepted."""
+        if entry is not None:
             for word, value in enumerate(entry.words()[:6]):
                 self.write(ENTRY0 + 4 * word, value)
             self.write(RUN_CFG, seg | 1 << 8)
         else:
-            entry = self.rom_entry(seg, index)
             self.write(RUN_CFG, seg | index << 4)
         self.write(CTRL, START)
+
+    def sw_finish(self, seg, entry=None, index=None, outcome=None, check=True, limit=None):
+        """Wait for DONE of the run that sw_start began. With outcome ABORTED or
+        DEFERRED the status is checked and the record is left alone (an ABORTED
+        record of an isolated segment is the case's to check)."""
+        from_regs = entry is not None
+        if not from_regs:
+            entry = self.rom_entry(seg, index)
         self.poll(RUN_STATUS, RS_DONE, RS_DONE, limit or self.run_limit(seg, entry))
+        if outcome in (ABORTED, DEFERRED):
+            if check:
+                status = outcome | RS_DONE | seg << 8 | int(from_regs) << 16
+                if not from_regs:
+                    status |= index << 12
+                self.read(RUN_STATUS, status, 0x1F | 0x7 << 8 | 0xF << 12 | 1 << 16)
+            return outcome, None
         rom_err = (not from_regs and any(self.rom_addr(seg, index, w) in self.rom_errors
                                          for w in range(6)))
         if rom_err:
@@ -447,6 +465,45 @@ class Test:
     def tests(self, count):
         """Exactly count tests seen since the last monitor_clear."""
         self.emit("tcount", count)
+
+    # waits and actions beside the command stream
+
+    PORTS = ("iso", "test", "se", "clk_en", "rst", "req", "ack", "ready", "err", "fence", "irq")
+
+    def wait_port(self, name, seg=0, value=1, offset=0, limit=100_000):
+        """Wait until the port has the value in some cycle n, then return just after
+        the edge that ends cycle n + offset. The next command starts from there, so a
+        write issued next acts at the end of cycle n + offset + 2 (its first access
+        cycle). Names: iso test se clk_en rst (of segment seg), req ack ready err
+        fence irq."""
+        self.emit("waitport", self.PORTS.index(name), seg, int(value), offset, limit)
+
+    def rst_pulse(self, delay, cycles):
+        """rst_ni low for cycles, starting at the falling edge delay cycles from
+        now, beside the next commands. The case keeps its expected state itself."""
+        self.emit("rstbg", delay, cycles)
+
+    def trst_pulse(self, delay_ps, width_ps):
+        """TRST low for width_ps after delay_ps, beside the next commands; follow it
+        with tap_tms_reset()."""
+        self.emit("trstbg", delay_ps, width_ps)
+
+    def write_bg(self, delay, addr, data):
+        """An APB write started delay cycles from now beside the next commands."""
+        self.emit("wrbg", delay, addr, data & ones(32))
+
+    def bg_wait(self):
+        self.emit("bgwait")
+
+    def bg_err(self, value):
+        """pslverr of the last background write: 0, 1, or 2 for either."""
+        self.emit("bgerr", value)
+
+    def qsc_window(self, req_to_ack=None, ack_to_fall=None):
+        """Cycles of the last quiesce window, from the rise of the request to the
+        rise of the acknowledge and from there to the fall of the request."""
+        self.emit("qscwin", int(req_to_ack is not None), req_to_ack or 0,
+                  int(ack_to_fall is not None), ack_to_fall or 0)
 
     # group bookkeeping
 

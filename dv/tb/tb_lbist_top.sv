@@ -340,6 +340,12 @@ module tb_lbist_top;
   longint ack_ref;
   longint release_at;
 
+  // cycles of the last quiesce window: request rise, acknowledge rise, request fall
+  bit req_q;
+  longint win_req;
+  longint win_ack;
+  longint win_fall;
+
   // unknown scan-out bits of unmasked chains at the strobes of an unload
   int x_seg;
   logic [NC-1:0] x_mask;
@@ -359,7 +365,16 @@ module tb_lbist_top;
         release_at = cycle;
         post_ref = cycle;
       end
-      if (qsc_ack === 1'b1 && !ack_q) ack_ref = cycle;
+      if (qsc_ack === 1'b1 && !ack_q) begin
+        ack_ref = cycle;
+        win_ack = cycle;
+      end
+      if (qsc_req === 1'b1 && !req_q) begin
+        win_req = cycle;
+        win_ack = -1;
+        win_fall = -1;
+      end
+      if (qsc_req !== 1'b1 && req_q) win_fall = cycle;
 
       if (!in_test && seg_iso != '0) begin
         s = 0;
@@ -444,6 +459,7 @@ module tb_lbist_top;
     end
     rst_n_q <= rst_n === 1'b1;
     ack_q   <= qsc_ack === 1'b1;
+    req_q   <= qsc_req === 1'b1 && rst_n === 1'b1;
   end
 
   function automatic void period(int value);
@@ -625,6 +641,72 @@ module tb_lbist_top;
     u_tap.scan_dr(len, din, dout);
   endtask
 
+  // port levels for waits, by code
+  function automatic logic port_level(int code, int seg);
+    case (code)
+      0: return seg_iso[seg];
+      1: return seg_test[seg];
+      2: return seg_se[seg];
+      3: return seg_clk_en[seg];
+      4: return seg_rst_n[seg];
+      5: return qsc_req;
+      6: return qsc_ack;
+      7: return logic_ready;
+      8: return lbist_err;
+      9: return eng_fence;
+      10: return irq;
+      default: return 1'bx;
+    endcase
+  endfunction
+
+  // Returns just after the rising edge that ends cycle n + offset, where n is the
+  // first cycle in which the port has the value.
+  task automatic wait_port(int code, int seg, logic value, int offset, longint limit);
+    longint start;
+    start = cycle;
+    forever begin
+      @(negedge clk);
+      if (port_level(code, seg) === value) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("port %0d of segment %0d not %b within %0d cycles", code, seg, value,
+                       limit));
+        return;
+      end
+    end
+    @(posedge clk);
+    repeat (offset) @(posedge clk);
+  endtask
+
+  // accesses and resets beside the command stream
+  int unsigned bg_busy;
+  int bg_err;
+
+  task automatic write_bg(int unsigned delay, logic [11:0] addr, logic [31:0] data);
+    bg_busy++;
+    fork
+      begin
+        bit err;
+        repeat (delay) @(posedge clk);
+        #1;
+        u_apb.write(addr, data, err);
+        bg_err = int'(err);
+        bg_busy--;
+      end
+    join_none
+  endtask
+
+  task automatic reset_bg(int unsigned delay, int unsigned cycles);
+    bg_busy++;
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        reset_pulse(cycles);
+        u_jobs.set_timeout(1024);
+        bg_busy--;
+      end
+    join_none
+  endtask
+
   // agreement count of a group of cases
   int unsigned case_errors;
   int unsigned cases_agreed;
@@ -719,7 +801,10 @@ module tb_lbist_top;
         "rd":
         if (read_args(4)) begin
           apb_read(arg[0][11:0], data, err);
-          check_value(256'(data), arg[1], arg[2], $sformatf("read of %h", arg[0][11:0]));
+          if (((data ^ arg[1][31:0]) & arg[2][31:0]) !== '0) begin
+            fail($sformatf("read of %h: expected %h care %h seen %h", arg[0][11:0], arg[1][31:0],
+                           arg[2][31:0], data));
+          end
           if (err !== arg[3][0]) begin
             fail($sformatf("read of %h: pslverr %0d, expected %0d", arg[0][11:0], err, arg[3][0]));
           end
@@ -757,6 +842,49 @@ module tb_lbist_top;
           if (recs.size() < int'(arg[0])) begin
             fail($sformatf("%0d tests seen within %0d cycles, expected %0d", recs.size(), arg[1],
                            arg[0]));
+          end
+        end
+        "waitport": begin
+          if (read_args(5)) begin
+            wait_port(int'(arg[0]), int'(arg[1]), arg[2][0], int'(arg[3]), longint'(arg[4]));
+          end
+          wait_cycle = 1'b0;
+        end
+        "rstbg": begin
+          if (read_args(2)) reset_bg(int'(arg[0]), int'(arg[1]));
+          wait_cycle = 1'b0;
+        end
+        "trstbg": begin
+          if (read_args(2)) u_tap.pulse_trst(int'(arg[0]), int'(arg[1]));
+          wait_cycle = 1'b0;
+        end
+        "wrbg": begin
+          if (read_args(3)) write_bg(int'(arg[0]), arg[1][11:0], arg[2][31:0]);
+          wait_cycle = 1'b0;
+        end
+        "bgwait": while (bg_busy != 0) @(posedge clk);
+        "bgerr":
+        if (read_args(1)) begin
+          if (arg[0] != 2 && bg_err != int'(arg[0])) begin
+            fail($sformatf("background write: pslverr %0d, expected %0d", bg_err, arg[0]));
+          end
+        end
+        "qscwin":
+        if (read_args(4)) begin
+          if (win_req < 0 || win_ack < 0 || (arg[2][0] && win_fall < 0)) begin
+            fail($sformatf("no whole quiesce window seen (request %0d, acknowledge %0d, fall %0d)",
+                           win_req, win_ack, win_fall));
+          end else begin
+            $display("quiesce window: acknowledge %0d cycles after the request, request falls %0d after it",
+                     win_ack - win_req, win_fall - win_ack);
+            if (arg[0][0] && win_ack - win_req != longint'(arg[1])) begin
+              fail($sformatf("acknowledge %0d cycles after the request, expected %0d",
+                             win_ack - win_req, arg[1]));
+            end
+            if (arg[2][0] && win_fall - win_ack != longint'(arg[3])) begin
+              fail($sformatf("request falls %0d cycles after the acknowledge, expected %0d",
+                             win_fall - win_ack, arg[3]));
+            end
           end
         end
         "xwatch":
@@ -875,6 +1003,11 @@ module tb_lbist_top;
     ack_ref = -1;
     release_at = -1;
     x_seg = -1;
+    win_req = -1;
+    win_ack = -1;
+    win_fall = -1;
+    bg_busy = 0;
+    bg_err = 0;
     x_mask = '0;
     x_hits = 0;
     cases_run = 0;
