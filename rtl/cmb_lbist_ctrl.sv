@@ -129,7 +129,11 @@ module cmb_lbist_ctrl
   logic iso_end;
   logic run_done;
   logic dump_abort;
+  logic dump_flush;
+  logic dump_cut_q;
   logic test_done;
+  logic drain_done;
+  cmb_lbist_outcome_e test_outcome;
   logic walk_next_valid;
   logic [SEG_IDX_W-1:0] walk_next_seg;
   logic [ENTRY_IDX_W-1:0] walk_next_entry;
@@ -178,9 +182,8 @@ module cmb_lbist_ctrl
   assign iso_end = (state_q == CTRL_RST) && (cnt_q == CNT_ISO_END);
   assign decide = (state_q == CTRL_FETCH) && entry_ready;
 
-  // an abort after the last strobe only acts on a dump run with slices left
-  assign dump_abort = abort_act && cur_dump_q && !dump_empty_i &&
-      (state_q == CTRL_RST || state_q == CTRL_DRAIN);
+  // an abort after the last strobe only flushes a dump run and ends it with its compare
+  assign dump_abort = abort_act && cur_dump_q && (state_q == CTRL_RST || state_q == CTRL_DRAIN);
 
   always_comb begin
     run_done = 1'b0;
@@ -188,14 +191,19 @@ module cmb_lbist_ctrl
       run_done = abort_now || (!entry_ok && !(origin_q == ORIGIN_POST && walk_next_valid));
     end else if (iso_end) begin
       run_done = !(origin_q == ORIGIN_POST && next_valid_q) &&
-          (!cur_dump_q || aborted_q || dump_abort || dump_empty_i);
+          (!cur_dump_q || dump_cut_q || dump_abort || dump_empty_i);
     end else if (state_q == CTRL_DRAIN) begin
       run_done = dump_abort || dump_empty_i;
     end
   end
 
-  assign test_done = (iso_end && (run_done || origin_q == ORIGIN_POST)) ||
-      (state_q == CTRL_DRAIN && run_done);
+  // the flush at e or later also takes the slice of the stopping strobe
+  assign dump_flush = cur_dump_q && (dump_abort || (test_end && abort_now));
+
+  assign test_done  = iso_end && (run_done || origin_q == ORIGIN_POST);
+
+  // a dump run is decided in the first cycle its fifo is seen empty after the release
+  assign drain_done = (state_q == CTRL_DRAIN) && run_done;
 
   // fetch launch
   always_comb begin
@@ -287,6 +295,7 @@ module cmb_lbist_ctrl
       held_q       <= 1'b0;
       abort_q      <= 1'b0;
       aborted_q    <= 1'b0;
+      dump_cut_q   <= 1'b0;
       cur_seg_q    <= '0;
       cur_entry_q  <= '0;
       cur_last_q   <= 1'b0;
@@ -321,6 +330,7 @@ module cmb_lbist_ctrl
               cur_last_q   <= entry_last;
               cur_dump_q   <= buf_q.ctl.dump && origin_q == ORIGIN_SW;
               aborted_q    <= 1'b0;
+              dump_cut_q   <= 1'b0;
               sig_q        <= '0;
               match_q      <= 1'b0;
               next_valid_q <= walk_next_valid;
@@ -359,9 +369,6 @@ module cmb_lbist_ctrl
         end
 
         CTRL_RST: begin
-          if (dump_abort) begin
-            aborted_q <= 1'b1;
-          end
           if (iso_end) begin
             if (run_done) begin
               state_q <= CTRL_IDLE;
@@ -383,6 +390,10 @@ module cmb_lbist_ctrl
 
         default: state_q <= CTRL_IDLE;
       endcase
+
+      if (dump_flush) begin
+        dump_cut_q <= 1'b1;
+      end
 
       if ((state_q == CTRL_RUN || state_q == CTRL_RST) && sig_valid_i) begin
         sig_q   <= signature_i;
@@ -423,17 +434,11 @@ module cmb_lbist_ctrl
         result_q.signature <= sig_q;
         result_last_q      <= cur_last_q;
         run_end_q          <= run_done;
-        if (aborted_q || dump_abort) begin
-          result_q.outcome <= OUT_ABORTED;
-        end else if (match_q) begin
-          result_q.outcome <= OUT_PASS;
-        end else begin
-          result_q.outcome <= OUT_FAIL;
-        end
+        result_q.outcome   <= test_outcome;
       end
 
       // slices left in the fifo by an aborted dump run
-      if (dump_abort || (cur_dump_q && state_q == CTRL_RUN && seq_end_i && seq_aborted_i)) begin
+      if (dump_flush) begin
         flush_q <= 1'b1;
       end
     end
@@ -497,20 +502,36 @@ module cmb_lbist_ctrl
     seq_cmd_o.signature = buf_q.signature;
   end
 
-  assign seq_abort_o   = (state_q == CTRL_RUN) && abort_now;
-  assign rom_req_o     = rom_req_q;
-  assign busy_o        = (state_q != CTRL_IDLE);
-  assign result_o      = result_q;
-  assign result_last_o = result_last_q;
-  assign run_end_o     = run_end_q;
-  assign test_busy_o   = (iso_q != '0);
-  assign test_seg_o    = cur_seg_q;
-  assign dump_busy_o   = cur_dump_q && (state_q inside {CTRL_ISO, CTRL_RUN, CTRL_RST, CTRL_DRAIN});
-  assign dump_flush_o  = flush_q;
-  assign seg_test_o    = test_q;
-  assign seg_xb_o      = iso_q;
-  assign seg_iso_o     = iso_q;
-  assign seg_rst_no    = rst_nq;
+  assign seq_abort_o  = (state_q == CTRL_RUN) && abort_now;
+  assign rom_req_o    = rom_req_q;
+  assign busy_o       = (state_q != CTRL_IDLE);
+  assign test_outcome = aborted_q ? OUT_ABORTED : (match_q ? OUT_PASS : OUT_FAIL);
+
+  always_comb begin
+    result_o      = result_q;
+    result_last_o = result_last_q;
+    run_end_o     = run_end_q;
+    if (drain_done) begin
+      result_o.valid     = 1'b1;
+      result_o.origin    = origin_q;
+      result_o.outcome   = test_outcome;
+      result_o.seg       = cur_seg_q;
+      result_o.entry     = cur_entry_q;
+      result_o.from_regs = from_regs_q;
+      result_o.isolated  = 1'b1;
+      result_o.signature = sig_q;
+      result_last_o      = cur_last_q;
+      run_end_o          = 1'b1;
+    end
+  end
+  assign test_busy_o  = (iso_q != '0);
+  assign test_seg_o   = cur_seg_q;
+  assign dump_busy_o  = cur_dump_q && (state_q inside {CTRL_ISO, CTRL_RUN, CTRL_RST, CTRL_DRAIN});
+  assign dump_flush_o = flush_q;
+  assign seg_test_o   = test_q;
+  assign seg_xb_o     = iso_q;
+  assign seg_iso_o    = iso_q;
+  assign seg_rst_no   = rst_nq;
 
 `ifndef SYNTHESIS
   // test clocks seen since the segment's last reset

@@ -44,6 +44,7 @@ module cmb_lbist_sched
 
   localparam int unsigned NUM_MACROS = cmb_pkg::num_macros(cmb_pkg::CMB_CFG_DEFAULT);
   localparam int unsigned NUM_STREAMS = cmb_pkg::NUM_STREAMS_MAX;
+  localparam int unsigned AGE_W = 16;
 
   typedef enum logic [2:0] {
     SCHED_BOOT,
@@ -62,12 +63,17 @@ module cmb_lbist_sched
   logic [SEG_IDX_W-1:0] sw_seg_q;
   logic [ENTRY_IDX_W-1:0] sw_entry_q;
   logic sw_from_regs_q;
+  logic [AGE_W-1:0] sw_age_q;
 
   // run of the current window
   cmb_lbist_origin_e job_origin_q;
   logic [SEG_IDX_W-1:0] job_seg_q;
   logic [ENTRY_IDX_W-1:0] job_entry_q;
   logic job_from_regs_q;
+
+  // request age, kept beside the quiesce unit to see its time-out in the expiring cycle
+  logic [AGE_W-1:0] req_age_q;
+  logic late_q;
 
   // slicing
   logic [23:0] slice_cnt_q;
@@ -77,9 +83,8 @@ module cmb_lbist_sched
   logic [MAX_SEG-1:0][ENTRY_IDX_W-1:0] next_entry_q;
 
   run_req_t run_req_q;
-  result_t own_result_q;
-  logic defer_inc_q;
-  logic defer_evt_q;
+  result_t held_result_q;
+  logic ack_defer_q;
 
   logic qsc_go;
   logic qsc_cancel;
@@ -95,20 +100,27 @@ module cmb_lbist_sched
   logic [NUM_STREAMS-1:0] qsc_streams_out;
   logic qsc_tables_out;
 
+  logic job_sw;
+  logic waiting;
+  logic ack_seen;
+  logic expire;
+  logic sw_waiting;
+  logic sw_abort;
+  logic sw_expire;
   logic pick_sw;
   logic pick_slice;
-  logic job_sw;
-  logic sw_abort;
-  logic ack_seen;
   logic [MAX_SEG-1:0] seg_free;
   logic [MAX_SEG-1:0] seg_live;
   logic seg_found;
   logic [SEG_IDX_W-1:0] seg_pick;
   logic window_unused;
-  logic slice_active;
+  logic job_timeout;
   logic slice_count;
   logic slice_end;
-  logic slice_deferred;
+  logic defer_slice;
+  result_t job_result;
+  result_t sw_result;
+  logic held_free;
 
   function automatic logic [SEG_IDX_W-1:0] seg_wrap(logic [SEG_IDX_W:0] seg);
     return (32'(seg) >= NSEG) ? SEG_IDX_W'(32'(seg) - NSEG) : seg[SEG_IDX_W-1:0];
@@ -131,28 +143,73 @@ module cmb_lbist_sched
   end
 
   assign job_sw = (job_origin_q == ORIGIN_SW);
-
-  // the acknowledge is first seen while the request waits, never after a time-out
-  assign ack_seen = (state_q == SCHED_WAIT) && qsc_ack_i && !qsc_timeout_evt;
-  assign sw_abort = regs_i.abort && ((state_q == SCHED_WAIT && job_sw) || sw_pending_q);
+  assign waiting = (state_q == SCHED_WAIT);
   assign seg_live = MAX_SEG'(seg_live_i);
+
+  // the quiesce unit expires its request in this cycle
+  assign expire = qsc_req_o && !qsc_granted && !late_q && !qsc_ack_i && regs_i.qsc_timeout != '0 &&
+      req_age_q >= regs_i.qsc_timeout;
+
+  // an acknowledge in the expiring cycle is a grant
+  assign ack_seen = waiting && qsc_ack_i;
   assign window_unused = job_sw ? seg_live[job_seg_q] : !seg_found;
 
+  // a software run that is not granted a window in time ends deferred
+  assign sw_waiting = sw_pending_q || (waiting && job_sw);
+  assign sw_abort = regs_i.abort && sw_waiting;
+  assign sw_expire = sw_waiting && !ack_seen && regs_i.qsc_timeout != '0 &&
+      sw_age_q >= regs_i.qsc_timeout;
+  assign job_timeout = waiting && expire && !(job_sw && (regs_i.abort || sw_expire));
+
   // a waiting software run goes before a due slice
-  assign pick_sw = sw_pending_q && !regs_i.abort;
+  assign pick_sw = sw_pending_q && !regs_i.abort && !sw_expire;
   assign pick_slice = slice_due_q && !pick_sw;
   assign qsc_go = (state_q == SCHED_IDLE) && qsc_free && (pick_sw || pick_slice);
-  assign qsc_cancel = (state_q == SCHED_WAIT) && ((job_sw && regs_i.abort) || (ack_seen && window_unused));
+  assign qsc_cancel = waiting && ((job_sw && (regs_i.abort || sw_expire)) ||
+                                  (ack_seen && window_unused));
   assign qsc_done = (state_q == SCHED_RUN) && ctrl_run_end_i;
   assign qsc_streams = '0;
   assign qsc_tables = 1'b0;
 
-  assign slice_active = (state_q == SCHED_WAIT || state_q == SCHED_RUN) && !job_sw;
-  assign slice_count = logic_ready_q && regs_i.slice_period != '0 && regs_i.seg_en[NSEG-1:0] != '0 &&
-      !slice_due_q && !slice_active;
-  assign slice_deferred = (state_q == SCHED_WAIT) && !job_sw &&
-      ((ack_seen && window_unused) || qsc_timeout_evt);
-  assign slice_end = slice_deferred || (qsc_done && !job_sw);
+  assign defer_slice = (ack_defer_q && job_origin_q == ORIGIN_SLICE) || (job_timeout && !job_sw);
+  assign slice_end = defer_slice || (qsc_done && !job_sw);
+  assign slice_count = logic_ready_q && regs_i.slice_period != '0 &&
+      regs_i.seg_en[NSEG-1:0] != '0 && !slice_due_q &&
+      !((waiting || state_q == SCHED_RUN) && !job_sw);
+
+  // results decided here: a time-out of the window, an abort or a time-out of a waiting software run
+  always_comb begin
+    job_result           = '0;
+    job_result.valid     = job_timeout;
+    job_result.origin    = job_origin_q;
+    job_result.outcome   = OUT_DEFERRED;
+    job_result.seg       = job_sw ? job_seg_q : rot_q;
+    job_result.entry     = job_sw ? job_entry_q : next_entry_q[rot_q];
+    job_result.from_regs = job_from_regs_q;
+
+    sw_result            = '0;
+    sw_result.valid      = sw_abort || sw_expire;
+    sw_result.origin     = ORIGIN_SW;
+    sw_result.outcome    = sw_abort ? OUT_ABORTED : OUT_DEFERRED;
+    sw_result.seg        = sw_pending_q ? sw_seg_q : job_seg_q;
+    sw_result.entry      = sw_pending_q ? sw_entry_q : job_entry_q;
+    sw_result.from_regs  = sw_pending_q ? sw_from_regs_q : job_from_regs_q;
+  end
+
+  // one result a cycle; a software result that meets another waits one cycle
+  always_comb begin
+    if (ctrl_result_i.valid) begin
+      result_o = ctrl_result_i;
+    end else if (held_result_q.valid) begin
+      result_o = held_result_q;
+    end else if (job_result.valid) begin
+      result_o = job_result;
+    end else begin
+      result_o = sw_result;
+    end
+  end
+
+  assign held_free = !held_result_q.valid || !ctrl_result_i.valid;
 
   // power-on self-test and the runs of the windows
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -164,23 +221,17 @@ module cmb_lbist_sched
       job_entry_q     <= '0;
       job_from_regs_q <= 1'b0;
       run_req_q       <= '0;
-      own_result_q    <= '0;
+      held_result_q   <= '0;
+      ack_defer_q     <= 1'b0;
     end else begin
       run_req_q.valid <= 1'b0;
-      if (!ctrl_result_i.valid) begin
-        own_result_q.valid <= 1'b0;
-      end
+      ack_defer_q     <= 1'b0;
 
-      // an aborted software run that has not reached the run control
-      if (sw_abort) begin
-        own_result_q.valid     <= 1'b1;
-        own_result_q.origin    <= ORIGIN_SW;
-        own_result_q.outcome   <= OUT_ABORTED;
-        own_result_q.seg       <= sw_pending_q ? sw_seg_q : job_seg_q;
-        own_result_q.entry     <= sw_pending_q ? sw_entry_q : job_entry_q;
-        own_result_q.from_regs <= sw_pending_q ? sw_from_regs_q : job_from_regs_q;
-        own_result_q.isolated  <= 1'b0;
-        own_result_q.signature <= '0;
+      if (held_free) begin
+        held_result_q.valid <= 1'b0;
+      end
+      if (sw_result.valid && (ctrl_result_i.valid || held_result_q.valid || job_result.valid)) begin
+        held_result_q <= sw_result;
       end
 
       unique case (state_q)
@@ -220,21 +271,12 @@ module cmb_lbist_sched
           end
         end
 
-        // the live segments are sampled in the cycle the acknowledge is first seen
+        // the live segments and SEG_EN are sampled in the cycle the acknowledge is first seen
         SCHED_WAIT: begin
-          if (job_sw && regs_i.abort) begin
+          if (qsc_cancel || job_timeout) begin
             state_q <= SCHED_IDLE;
-          end else if (qsc_timeout_evt || (ack_seen && window_unused)) begin
-            state_q                <= SCHED_IDLE;
-            own_result_q.valid     <= 1'b1;
-            own_result_q.origin    <= job_origin_q;
-            own_result_q.outcome   <= OUT_DEFERRED;
-            own_result_q.seg       <= job_sw ? job_seg_q : rot_q;
-            own_result_q.entry     <= job_sw ? job_entry_q : next_entry_q[rot_q];
-            own_result_q.from_regs <= job_from_regs_q;
-            own_result_q.isolated  <= 1'b0;
-            own_result_q.signature <= '0;
-          end else if (ack_seen) begin
+          end
+          if (ack_seen && !qsc_cancel) begin
             state_q                 <= SCHED_RUN;
             run_req_q.valid         <= 1'b1;
             run_req_q.origin        <= job_origin_q;
@@ -246,6 +288,15 @@ module cmb_lbist_sched
               job_seg_q   <= seg_pick;
               job_entry_q <= next_entry_q[seg_pick];
             end
+          end else if (ack_seen && window_unused && !(job_sw && (regs_i.abort || sw_expire))) begin
+            ack_defer_q             <= 1'b1;
+            held_result_q           <= '0;
+            held_result_q.valid     <= 1'b1;
+            held_result_q.origin    <= job_origin_q;
+            held_result_q.outcome   <= OUT_DEFERRED;
+            held_result_q.seg       <= job_sw ? job_seg_q : rot_q;
+            held_result_q.entry     <= job_sw ? job_entry_q : next_entry_q[rot_q];
+            held_result_q.from_regs <= job_from_regs_q;
           end
         end
 
@@ -267,14 +318,41 @@ module cmb_lbist_sched
       sw_seg_q       <= '0;
       sw_entry_q     <= '0;
       sw_from_regs_q <= 1'b0;
+      sw_age_q       <= '0;
     end else begin
       if (regs_i.start) begin
         sw_pending_q   <= 1'b1;
         sw_seg_q       <= regs_i.run_seg;
         sw_entry_q     <= regs_i.run_entry;
         sw_from_regs_q <= regs_i.run_from_regs;
-      end else if (regs_i.abort || (qsc_go && pick_sw)) begin
-        sw_pending_q <= 1'b0;
+        sw_age_q       <= AGE_W'(1);
+      end else begin
+        if (regs_i.abort || sw_expire || (qsc_go && pick_sw)) begin
+          sw_pending_q <= 1'b0;
+        end
+        if (sw_waiting && sw_age_q != '1) begin
+          sw_age_q <= sw_age_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // age of the request while it waits for its acknowledge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_age_q <= '0;
+      late_q    <= 1'b0;
+    end else begin
+      if (!qsc_req_o) begin
+        req_age_q <= '0;
+        late_q    <= 1'b0;
+      end else begin
+        if (req_age_q != '1) begin
+          req_age_q <= req_age_q + 1'b1;
+        end
+        if (expire) begin
+          late_q <= 1'b1;
+        end
       end
     end
   end
@@ -287,12 +365,7 @@ module cmb_lbist_sched
       rot_q        <= '0;
       defer_run_q  <= '0;
       next_entry_q <= '0;
-      defer_inc_q  <= 1'b0;
-      defer_evt_q  <= 1'b0;
     end else begin
-      defer_inc_q <= 1'b0;
-      defer_evt_q <= 1'b0;
-
       if (regs_i.slice_period_we || slice_end) begin
         slice_cnt_q <= '0;
       end else if (slice_count) begin
@@ -308,15 +381,13 @@ module cmb_lbist_sched
         slice_due_q <= 1'b0;
       end
 
-      if (slice_deferred) begin
-        defer_inc_q <= 1'b1;
+      if (defer_slice) begin
         defer_run_q <= defer_run_q + 1'b1;
-        defer_evt_q <= (defer_run_q == 3'd7);
       end else if (slice_end) begin
         defer_run_q <= '0;
       end
 
-      if (state_q == SCHED_WAIT && !job_sw && ack_seen && !window_unused) begin
+      if (waiting && !job_sw && ack_seen && !window_unused) begin
         rot_q <= seg_wrap({1'b0, seg_pick} + 1'b1);
       end
 
@@ -356,17 +427,15 @@ module cmb_lbist_sched
       .stream_live_i(qsc_streams)
   );
 
-  // a run's result from the run control wins; an own result waits one cycle
-  assign result_o        = ctrl_result_i.valid ? ctrl_result_i : own_result_q;
   assign run_req_o       = run_req_q;
   assign hold_release_o  = (state_q == SCHED_NOPOST);
   assign post_busy_o     = (state_q == SCHED_POST) || (state_q == SCHED_BOOT && lbist_post_en_i);
   assign post_done_evt_o = (state_q == SCHED_POST) && ctrl_run_end_i;
   assign window_o        = qsc_req_o;
-  assign slice_busy_o    = slice_active;
-  assign defer_inc_o     = defer_inc_q;
-  assign defer_evt_o     = defer_evt_q;
-  assign timeout_evt_o   = qsc_timeout_evt;
+  assign slice_busy_o    = qsc_req_o && !job_sw;
+  assign defer_inc_o     = defer_slice;
+  assign defer_evt_o     = defer_slice && defer_run_q == 3'd7;
+  assign timeout_evt_o   = expire || qsc_stuck_evt;
   assign next_entry_o    = next_entry_q;
   assign logic_ready_o   = logic_ready_q;
 
@@ -376,7 +445,7 @@ module cmb_lbist_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_cnt_q <= '0;
-    end else if (state_q != SCHED_WAIT) begin
+    end else if (!waiting) begin
       wait_cnt_q <= '0;
     end else if (wait_cnt_q != '1) begin
       wait_cnt_q <= wait_cnt_q + 1'b1;
@@ -397,26 +466,29 @@ module cmb_lbist_sched
   assert property (qsc_granted == (state_q == SCHED_RUN));
 
   a_grant_from_wait :
-  assert property (qsc_grant_evt |-> $past(state_q == SCHED_WAIT) && run_req_o.valid);
+  assert property (qsc_grant_evt |-> $past(waiting) && run_req_o.valid);
+
+  a_expire_seen :
+  assert property (expire |=> qsc_timeout_evt);
+
+  a_timeout_seen :
+  assert property (qsc_timeout_evt |-> $past(expire));
 
   a_wait_bound :
-  assert property (state_q == SCHED_WAIT && regs_i.qsc_timeout != '0 |->
-                   wait_cnt_q <= {1'b0, regs_i.qsc_timeout} + 17'd1);
+  assert property (waiting && regs_i.qsc_timeout != '0 |->
+                   wait_cnt_q <= {1'b0, regs_i.qsc_timeout});
 
   a_request_when_idle :
   assert property (run_req_o.valid |-> !ctrl_busy_i);
+
+  a_no_result_lost :
+  assert property (!(held_result_q.valid && ctrl_result_i.valid && sw_result.valid));
 
   a_no_memory_window :
   assert property (qsc_window == '0 && qsc_streams_out == '0 && !qsc_tables_out);
 
   a_ready_after_post :
   assert property (logic_ready_o |-> !post_busy_o && state_q != SCHED_POST);
-
-  a_defer_row :
-  assert property (defer_evt_o |-> defer_inc_o);
-
-  c_ack_stuck :
-  cover property (qsc_stuck_evt);
 `endif
 
 endmodule

@@ -256,6 +256,9 @@ module tb;
   longint t_req_fall;
   longint t_iso_fall;
   int post_gap;
+  longint t_start;
+  longint t_abort;
+  longint t_req_rise;
   int num_defer_inc;
   int num_defer_evt;
   int num_timeout;
@@ -314,6 +317,12 @@ module tb;
         if (cyc != t_iso_fall + 1) report("logic_ready not in the cycle after the last test");
         if (!$past(post_done_evt)) report("no post-done event with the last test");
         if (seg_rst_n != '1) report("segments held after post");
+      end
+      if (regs.start) t_start = cyc;
+      if (regs.abort) t_abort = cyc;
+      if (qsc_req && !$past(qsc_req)) t_req_rise = cyc;
+      if (result.valid && result.outcome == OUT_DEFERRED && result.origin == ORIGIN_SLICE) begin
+        if (!defer_inc) report("deferred slice not counted with its result");
       end
       if (defer_inc) num_defer_inc++;
       if (defer_evt) num_defer_evt++;
@@ -496,7 +505,7 @@ module tb;
     // software run from the rom, fixed cost from the acknowledge
     load_rom();
     do_reset(1'b0);
-    regs.qsc_timeout = 16'd4;
+    regs.qsc_timeout = 16'd16;
     wait_cycles(30);
     sw_start(NSEG - 1, 0, 0);
     wait_result(100000);
@@ -588,8 +597,10 @@ module tb;
     sw_start(0, 0, 0);
     wait_result(200);
     expect_result(ORIGIN_SW, OUT_DEFERRED, 0, "time-out");
-    if (num_timeout != 1) report("time-out event missing");
+    if (t_result != t_start + 6)
+      report($sformatf("deferred at %0d, started at %0d", t_result, t_start));
     wait_cycles(40);
+    if (num_timeout != 1) report("time-out event missing");
     if (window) report("request held after the late grant");
 
     // dump run waits for its slices
@@ -605,6 +616,36 @@ module tb;
     dump_fill = 0;
     wait_result(10);
     expect_result(ORIGIN_SW, OUT_PASS, 0, "dump run");
+    wait_cycles(1);
+    if (t_req_fall != t_result + 1) report("dump run window not released after its decision");
+
+    // abort of a dump run past its last strobe flushes and keeps the compare
+    wait_cycles(10);
+    sw_start(0, 0, 1);
+    while (seg_iso == '0) wait_cycles(1);
+    while (seg_iso != '0) wait_cycles(1);
+    wait_cycles(3);
+    sw_abort();
+    expect_result(ORIGIN_SW, OUT_PASS, 0, "dump run aborted past its last strobe");
+    if (t_result != t_abort) report("aborted dump run not decided in the abort cycle");
+    wait_cycles(2);
+    if (dump_fill != 0) report("fifo not flushed");
+
+    // slice time-out at the expiring cycle
+    wait_cycles(10);
+    ack_delay = -1;
+    regs.qsc_timeout = 16'd8;
+    regs.slice_period = 24'd20;
+    n = num_defer_inc;
+    wait_result(200);
+    regs.slice_period = '0;
+    expect_result(ORIGIN_SLICE, OUT_DEFERRED, 0, "slice time-out");
+    if (t_result != t_req_rise + 8)
+      report($sformatf("slice deferred at %0d, request rose at %0d", t_result, t_req_rise));
+    if (num_defer_inc != n + 1) report("slice time-out not counted");
+    ack_delay = 2;
+    wait_cycles(20);
+    if (window) report("late grant not released");
 
     // slices rotate over the enabled segments, live ones skipped
     wait_cycles(10);
