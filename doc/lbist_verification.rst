@@ -75,6 +75,11 @@ edge that ends it. Reset is asynchronous and takes priority over every mode.
    ``se_i`` low                          pulse)
    ===================================== =========================================
 
+The model draws the functional state of every cell when the segment
+leaves functional mode and drives fresh random bits on its outputs at every
+functional edge until then. This is the same at the ports and keeps the
+free-running clock cheap in long simulations.
+
 At a strobe cell 0 of chain ``c`` takes ``scan_in_i[c]`` and cell ``i``
 takes cell ``i-1``. A chain shorter than ``L`` shifts its own cells only, so
 its scan output carries a bit ``n[c]`` strobes after it was shifted in.
