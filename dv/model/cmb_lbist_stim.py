@@ -462,6 +462,11 @@ class Test:
         """Wait until count tests have ended since the last monitor_clear."""
         self.emit("twait", count, limit)
 
+    def check_ready(self, after_test=True):
+        """logic_ready_o rose in the cycle after the fall of the last test's seg_iso_o,
+        or (after_test False) in cycle 2 after the reset release."""
+        self.emit("readychk", int(after_test))
+
     def tests(self, count):
         """Exactly count tests seen since the last monitor_clear."""
         self.emit("tcount", count)

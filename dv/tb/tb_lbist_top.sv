@@ -339,6 +339,7 @@ module tb_lbist_top;
   longint post_ref;
   longint ack_ref;
   longint release_at;
+  longint ready_at;
 
   // cycles of the last quiesce window: request rise, acknowledge rise, request fall
   bit req_q;
@@ -364,7 +365,9 @@ module tb_lbist_top;
       if (!rst_n_q) begin
         release_at = cycle;
         post_ref = cycle;
+        ready_at = -1;
       end
+      if (logic_ready === 1'b1 && ready_at < 0) ready_at = cycle;
       if (qsc_ack === 1'b1 && !ack_q) begin
         ack_ref = cycle;
         win_ack = cycle;
@@ -834,6 +837,19 @@ module tb_lbist_top;
             fail($sformatf("%0d tests seen, expected %0d", recs.size(), arg[0]));
           end
         end
+        "readychk":
+        if (read_args(1)) begin
+          longint expected;
+          if (arg[0][0] && recs.size() == 0) begin
+            fail("no test seen before logic_ready_o");
+          end else begin
+            expected = arg[0][0] ? recs[recs.size()-1].iso_fall + 1 : release_at + 2;
+            if (ready_at != expected) begin
+              fail($sformatf("logic_ready_o rose in cycle %0d after the reset release, expected %0d",
+                             ready_at - release_at, expected - release_at));
+            end
+          end
+        end
         "twait":
         if (read_args(2)) begin
           longint start;
@@ -1003,6 +1019,7 @@ module tb_lbist_top;
     ack_ref = -1;
     release_at = -1;
     x_seg = -1;
+    ready_at = -1;
     win_req = -1;
     win_ack = -1;
     win_fall = -1;

@@ -30,6 +30,7 @@ def build(t):
         t.monitor_clear()
         runs, failed = t.post()
         assert failed == 1 << faulty, (failed, faulty)
+        t.check_ready()
         t.tests(len(runs))
         t.read(st.POST_RESULT, 1 << faulty | ((1 << t.nseg) - 1) << 8 | 1 << 16)
         t.read(st.STATUS, st.ST_LOGIC_READY | st.ST_ERR | st.ST_FENCE,

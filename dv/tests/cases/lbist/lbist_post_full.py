@@ -15,6 +15,7 @@ def build(t):
     t.monitor_clear()
     runs, failed = t.post()
     assert failed == 0
+    t.check_ready()
     t.tests(t.nseg)
     for seg in range(t.nseg):
         t.check_test(seg, seg, lists[seg][0])

@@ -20,6 +20,7 @@ def build(t):
     t.monitor_clear()
     runs, failed = t.post()
     assert failed == 0
+    t.check_ready()
     t.tests(len(runs))
     for number, (seg, index, _, _) in enumerate(runs):
         t.check_test(number, seg, lists[seg][index])
