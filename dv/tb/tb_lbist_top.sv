@@ -326,6 +326,13 @@ module tb_lbist_top;
     int between;
     int between_min;
     int between_max;
+    int gap_min;
+    int gap_max;
+    int launch_min;
+    int launch_max;
+    int settle_min;
+    int settle_max;
+    bit shifted;
     bit held;
     bit se_q;
     bit done;
@@ -398,6 +405,13 @@ module tb_lbist_top;
         cur.between = 0;
         cur.between_min = 0;
         cur.between_max = 0;
+        cur.gap_min = 0;
+        cur.gap_max = 0;
+        cur.launch_min = 0;
+        cur.launch_max = 0;
+        cur.settle_min = 0;
+        cur.settle_max = 0;
+        cur.shifted = 1'b0;
         cur.held = seg_rst_n[s] !== 1'b1;
         cur.se_q = 1'b0;
         cur.done = 1'b0;
@@ -427,7 +441,14 @@ module tb_lbist_top;
 
           strobe  = seg_clk_en[s] === 1'b1 && seg_se[s] === 1'b1;
           capture = seg_clk_en[s] === 1'b1 && seg_se[s] !== 1'b1;
+          // distances between strobes of one shift, from a capture group to the
+          // first strobe after it, and from the last strobe to the next group
           if (strobe) begin
+            if (cur.shifted) spread(cur.gap_min, cur.gap_max, int'(cycle - cur.last_strobe));
+            else if (cur.groups != 0) begin
+              spread(cur.launch_min, cur.launch_max, int'(cycle - cur.group_start));
+            end
+            cur.shifted = 1'b1;
             cur.strobes++;
             cur.between++;
             if (cur.first_strobe < 0) cur.first_strobe = cycle;
@@ -443,6 +464,10 @@ module tb_lbist_top;
           if (capture) begin
             cur.captures++;
             if (!capture_q) begin
+              if (cur.last_strobe >= 0) begin
+                spread(cur.settle_min, cur.settle_max, int'(cycle - cur.last_strobe));
+              end
+              cur.shifted = 1'b0;
               if (cur.groups != 0) begin
                 period(int'(cycle - cur.group_start));
               end else begin
@@ -464,6 +489,11 @@ module tb_lbist_top;
     ack_q   <= qsc_ack === 1'b1;
     req_q   <= qsc_req === 1'b1 && rst_n === 1'b1;
   end
+
+  function automatic void spread(inout int low, inout int high, input int value);
+    if (low == 0 || value < low) low = value;
+    if (value > high) high = value;
+  endfunction
 
   function automatic void period(int value);
     if (cur.period_min == 0 || value < cur.period_min) cur.period_min = value;
@@ -535,6 +565,20 @@ module tb_lbist_top;
       expect_count("most strobes between captures", r.between_max, len, number);
     end
     expect_count("strobes", r.strobes, len * (patterns + 1), number);
+    if (len > 1 && !dump) begin
+      expect_count("shortest distance between strobes", r.gap_min, div, number);
+      expect_count("longest distance between strobes", r.gap_max, div, number);
+    end
+    if (!dump) begin
+      expect_count("shortest distance from a capture group to the next strobe", r.launch_min,
+                   gap + caps + div - 1, number);
+      expect_count("longest distance from a capture group to the next strobe", r.launch_max,
+                   gap + caps + div - 1, number);
+    end
+    expect_count("shortest distance from a strobe to the next capture group", r.settle_min,
+                 gap + 1, number);
+    expect_count("longest distance from a strobe to the next capture group", r.settle_max,
+                 gap + 1, number);
     e = dump ? r.se_fall : a + gap + len * div + patterns * t;
     expect_at("seg_se_o fall (E)", r.se_fall, e, number);
     expect_at("last strobe", r.last_strobe, e - 1, number);

@@ -24,7 +24,9 @@ def build(t):
             t.fault(seg, kind, chain, cell)
             label += f" fault {kind} {chain} {cell}"
         t.case_begin(label)
+        t.monitor_clear()
         outcome, _ = t.sw_run(seg, entry)
+        t.check_test(0, seg, entry)
         outcomes[outcome] += 1
         t.case_end()
         if faulty:
