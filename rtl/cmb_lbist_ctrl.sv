@@ -98,6 +98,7 @@ module cmb_lbist_ctrl
   rom_req_t rom_req_q;
 
   // next entry of the post walk
+  logic walk_fetch_q;
   logic next_valid_q;
   logic [SEG_IDX_W-1:0] next_seg_q;
   logic [ENTRY_IDX_W-1:0] next_entry_q;
@@ -205,7 +206,8 @@ module cmb_lbist_ctrl
   // a dump run is decided in the first cycle its fifo is seen empty after the release
   assign drain_done = (state_q == CTRL_DRAIN) && run_done;
 
-  // fetch launch
+  // fetch launch; after a not-run of post the next fetch waits a cycle to keep the rom
+  // response path out of the request and buffer enables
   always_comb begin
     fetch_start     = 1'b0;
     fetch_seg       = run_req_i.seg;
@@ -213,12 +215,7 @@ module cmb_lbist_ctrl
     fetch_from_regs = run_req_i.from_regs;
     if (state_q == CTRL_IDLE && run_req_i.valid) begin
       fetch_start = 1'b1;
-    end else if (decide && !abort_now && !entry_ok && origin_q == ORIGIN_POST && walk_next_valid) begin
-      fetch_start     = 1'b1;
-      fetch_seg       = walk_next_seg;
-      fetch_entry     = walk_next_entry;
-      fetch_from_regs = 1'b0;
-    end else if (cmd_issue && origin_q == ORIGIN_POST && next_valid_q) begin
+    end else if (walk_fetch_q || (cmd_issue && origin_q == ORIGIN_POST && next_valid_q)) begin
       fetch_start     = 1'b1;
       fetch_seg       = next_seg_q;
       fetch_entry     = next_entry_q;
@@ -305,7 +302,9 @@ module cmb_lbist_ctrl
       next_valid_q <= 1'b0;
       next_seg_q   <= '0;
       next_entry_q <= '0;
+      walk_fetch_q <= 1'b0;
     end else begin
+      walk_fetch_q <= 1'b0;
       unique case (state_q)
         CTRL_IDLE: begin
           if (run_req_i.valid) begin
@@ -338,6 +337,10 @@ module cmb_lbist_ctrl
               next_entry_q <= walk_next_entry;
             end else if (run_done) begin
               state_q <= CTRL_IDLE;
+            end else begin
+              walk_fetch_q <= 1'b1;
+              next_seg_q   <= walk_next_seg;
+              next_entry_q <= walk_next_entry;
             end
           end else if (abort_act) begin
             abort_q <= 1'b1;
@@ -410,11 +413,12 @@ module cmb_lbist_ctrl
       run_end_q     <= 1'b0;
       flush_q       <= 1'b0;
     end else begin
-      result_q.valid <= 1'b0;
-      run_end_q      <= 1'b0;
+      result_q.valid <= (decide && (abort_now || !entry_ok)) || test_done;
+      run_end_q      <= (decide || iso_end) && run_done;
       flush_q        <= 1'b0;
-      if (decide) begin
-        result_q.valid     <= abort_now || !entry_ok;
+
+      // fields follow the state, so the rom response only reaches the valid bits
+      if (state_q == CTRL_FETCH) begin
         result_q.origin    <= origin_q;
         result_q.outcome   <= abort_now ? OUT_ABORTED : OUT_NOT_RUN;
         result_q.seg       <= fetch_seg_q;
@@ -423,18 +427,15 @@ module cmb_lbist_ctrl
         result_q.isolated  <= 1'b0;
         result_q.signature <= '0;
         result_last_q      <= entry_last;
-        run_end_q          <= run_done;
-      end else if (test_done) begin
-        result_q.valid     <= 1'b1;
+      end else if (iso_end) begin
         result_q.origin    <= origin_q;
+        result_q.outcome   <= test_outcome;
         result_q.seg       <= cur_seg_q;
         result_q.entry     <= cur_entry_q;
         result_q.from_regs <= from_regs_q;
         result_q.isolated  <= 1'b1;
         result_q.signature <= sig_q;
         result_last_q      <= cur_last_q;
-        run_end_q          <= run_done;
-        result_q.outcome   <= test_outcome;
       end
 
       // slices left in the fifo by an aborted dump run

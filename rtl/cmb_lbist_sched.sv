@@ -115,6 +115,10 @@ module cmb_lbist_sched
   logic [SEG_IDX_W-1:0] seg_pick;
   logic window_unused;
   logic job_timeout;
+  logic job_armed;
+  logic expire_armed;
+  logic sw_armed;
+  logic sw_blocked;
   logic slice_count;
   logic slice_end;
   logic defer_slice;
@@ -146,9 +150,10 @@ module cmb_lbist_sched
   assign waiting = (state_q == SCHED_WAIT);
   assign seg_live = MAX_SEG'(seg_live_i);
 
-  // the quiesce unit expires its request in this cycle
-  assign expire = qsc_req_o && !qsc_granted && !late_q && !qsc_ack_i && regs_i.qsc_timeout != '0 &&
+  // the quiesce unit expires its request in this cycle unless the acknowledge comes
+  assign expire_armed = qsc_req_o && !qsc_granted && !late_q && regs_i.qsc_timeout != '0 &&
       req_age_q >= regs_i.qsc_timeout;
+  assign expire = expire_armed && !qsc_ack_i;
 
   // an acknowledge in the expiring cycle is a grant
   assign ack_seen = waiting && qsc_ack_i;
@@ -157,9 +162,10 @@ module cmb_lbist_sched
   // a software run that is not granted a window in time ends deferred
   assign sw_waiting = sw_pending_q || (waiting && job_sw);
   assign sw_abort = regs_i.abort && sw_waiting;
-  assign sw_expire = sw_waiting && !ack_seen && regs_i.qsc_timeout != '0 &&
-      sw_age_q >= regs_i.qsc_timeout;
-  assign job_timeout = waiting && expire && !(job_sw && (regs_i.abort || sw_expire));
+  assign sw_armed = sw_waiting && regs_i.qsc_timeout != '0 && sw_age_q >= regs_i.qsc_timeout;
+  assign sw_expire = sw_armed && !ack_seen;
+  assign job_armed = waiting && expire_armed && !(job_sw && (regs_i.abort || sw_armed));
+  assign job_timeout = job_armed && !qsc_ack_i;
 
   // a waiting software run goes before a due slice
   assign pick_sw = sw_pending_q && !regs_i.abort && !sw_expire;
@@ -196,20 +202,23 @@ module cmb_lbist_sched
     sw_result.from_regs  = sw_pending_q ? sw_from_regs_q : job_from_regs_q;
   end
 
-  // one result a cycle; a software result that meets another waits one cycle
+  // one result a cycle; a software result that meets another waits one cycle. The choice
+  // is made from registers only, so the acknowledge reaches no more than the valid bits.
   always_comb begin
     if (ctrl_result_i.valid) begin
       result_o = ctrl_result_i;
     end else if (held_result_q.valid) begin
       result_o = held_result_q;
-    end else if (job_result.valid) begin
+    end else if (job_armed) begin
       result_o = job_result;
     end else begin
       result_o = sw_result;
     end
   end
 
-  assign held_free = !held_result_q.valid || !ctrl_result_i.valid;
+  assign sw_blocked = ctrl_result_i.valid || held_result_q.valid || job_armed;
+
+  assign held_free  = !held_result_q.valid || !ctrl_result_i.valid;
 
   // power-on self-test and the runs of the windows
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,7 +239,7 @@ module cmb_lbist_sched
       if (held_free) begin
         held_result_q.valid <= 1'b0;
       end
-      if (sw_result.valid && (ctrl_result_i.valid || held_result_q.valid || job_result.valid)) begin
+      if (sw_result.valid && sw_blocked) begin
         held_result_q <= sw_result;
       end
 
