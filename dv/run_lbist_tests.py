@@ -32,6 +32,8 @@ def parse_args():
     parser.add_argument("--sim-cmd", default="",
                         help="command template of the simulator of record, with {filelist}, "
                              "{top}, {seed} and {plusargs}")
+    parser.add_argument("--sim-random", default="",
+                        help="options of a random two-state start, with {seed} and {module}")
     parser.add_argument("--verilator", default="verilator", help="Verilator command")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "lbist"))
     parser.add_argument("--filelist", default=FILELIST, help="testbench file list")
@@ -100,6 +102,10 @@ def run_one(args, test, binaries):
             return name, "FAIL: no --sim-cmd given", 0.0, ""
         cmd = shlex.split(args.sim_cmd.format(filelist=args.filelist, top=TOP, seed=seed,
                                               plusargs=" ".join(plusargs))) + DEFINES[cfg]
+        if test.options["random_init"]:
+            if not args.sim_random:
+                return name, "FAIL: no --sim-random given", 0.0, ""
+            cmd += shlex.split(args.sim_random.format(seed=seed, module="cmb_lbist_top"))
         if "{plusargs}" not in args.sim_cmd:
             cmd += plusargs
     log = os.path.join(args.build, f"{name}.{args.sim}.log")

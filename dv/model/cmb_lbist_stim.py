@@ -624,6 +624,7 @@ def generate(path, out_dir):
     test.options["seed"] = getattr(module, "SEED", 1)
     test.options["max_cycles"] = getattr(module, "MAX_CYCLES", 2_000_000)
     test.options["four_state"] = getattr(module, "FOUR_STATE", False)
+    test.options["random_init"] = getattr(module, "RANDOM_INIT", False)
     module.build(test)
     with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
         handle.write(test.text())
