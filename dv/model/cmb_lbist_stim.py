@@ -467,6 +467,11 @@ class Test:
         or (after_test False) in cycle 2 after the reset release."""
         self.emit("readychk", int(after_test))
 
+    def check_error_rise(self, number):
+        """lbist_err_o and eng_fence_o last rose in the cycle after the fall of
+        seg_iso_o of test number."""
+        self.emit("errat", number)
+
     def tests(self, count):
         """Exactly count tests seen since the last monitor_clear."""
         self.emit("tcount", count)

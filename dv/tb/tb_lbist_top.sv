@@ -348,6 +348,12 @@ module tb_lbist_top;
   longint release_at;
   longint ready_at;
 
+  // last rise of each error output
+  bit err_q;
+  bit fence_q;
+  longint err_at;
+  longint fence_at;
+
   // cycles of the last quiesce window: request rise, acknowledge rise, request fall
   bit req_q;
   longint win_req;
@@ -375,6 +381,8 @@ module tb_lbist_top;
         ready_at = -1;
       end
       if (logic_ready === 1'b1 && ready_at < 0) ready_at = cycle;
+      if (lbist_err === 1'b1 && !err_q) err_at = cycle;
+      if (eng_fence === 1'b1 && !fence_q) fence_at = cycle;
       if (qsc_ack === 1'b1 && !ack_q) begin
         ack_ref = cycle;
         win_ack = cycle;
@@ -488,6 +496,8 @@ module tb_lbist_top;
     rst_n_q <= rst_n === 1'b1;
     ack_q   <= qsc_ack === 1'b1;
     req_q   <= qsc_req === 1'b1 && rst_n === 1'b1;
+    err_q   <= lbist_err === 1'b1 && rst_n === 1'b1;
+    fence_q <= eng_fence === 1'b1 && rst_n === 1'b1;
   end
 
   function automatic void spread(inout int low, inout int high, input int value);
@@ -894,6 +904,16 @@ module tb_lbist_top;
             end
           end
         end
+        "errat":
+        if (read_args(1) && rec_exists(int'(arg[0]))) begin
+          if (err_at != recs[int'(arg[0])].iso_fall + 1 ||
+              fence_at != recs[int'(arg[0])].iso_fall + 1) begin
+            fail($sformatf(
+                 "lbist_err_o rose %0d and eng_fence_o %0d cycles after the fall of seg_iso_o of test %0d, expected 1",
+                 err_at - recs[int'(arg[0])].iso_fall, fence_at - recs[int'(arg[0])].iso_fall,
+                 arg[0]));
+          end
+        end
         "twait":
         if (read_args(2)) begin
           longint start;
@@ -1064,6 +1084,8 @@ module tb_lbist_top;
     release_at = -1;
     x_seg = -1;
     ready_at = -1;
+    err_at = -1;
+    fence_at = -1;
     win_req = -1;
     win_ack = -1;
     win_fall = -1;

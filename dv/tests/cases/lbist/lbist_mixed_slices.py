@@ -58,6 +58,7 @@ def build(t):
             t.check_test(number, seg, entry)
             number += 1
     t.write(st.SLICE_PERIOD, 0)
+    t.check_error_rise(number - 1)
     t.read(st.EVENT, st.EV_SLICE_DONE | st.EV_FAIL, st.EV_SLICE_DONE | st.EV_FAIL | st.EV_DEFER)
     t.outputs(err=1, fence=1, ready=1)
     t.read(st.DEFER_CNT, 0)

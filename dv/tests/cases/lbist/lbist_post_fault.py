@@ -32,6 +32,8 @@ def build(t):
         assert failed == 1 << faulty, (failed, faulty)
         t.check_ready()
         t.tests(len(runs))
+        first_fail = [run[2] for run in runs].index(st.FAIL)
+        t.check_error_rise(first_fail)
         t.read(st.POST_RESULT, 1 << faulty | ((1 << t.nseg) - 1) << 8 | 1 << 16)
         t.read(st.STATUS, st.ST_LOGIC_READY | st.ST_ERR | st.ST_FENCE,
                st.ST_POST_BUSY | st.ST_LOGIC_READY | st.ST_ERR | st.ST_FENCE)
