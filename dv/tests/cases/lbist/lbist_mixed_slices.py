@@ -56,6 +56,8 @@ def build(t):
             t.read(st.SEG_STATUS(seg), value, care)
             t.read(st.SEG_SIG0(seg), signature)
             t.check_test(number, seg, entry)
+            t.measure_cost(number, f"mixed_slice_cost_seg{seg}_entry{index}_r{round_number}", seg,
+                           entry)
             number += 1
     t.write(st.SLICE_PERIOD, 0)
     t.check_error_rise(number - 1)
