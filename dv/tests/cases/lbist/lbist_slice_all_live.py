@@ -16,6 +16,7 @@ def build(t):
     t.live(0b11)
     t.write(st.SLICE_PERIOD, 60)
     t.poll(st.DEFER_CNT, 0xFFFF, 7, 5_000)
+    t.qsc_window(ack_to_fall=1)
     t.read(st.EVENT, 0, st.EV_DEFER)
     t.poll(st.DEFER_CNT, 0xFFFF, 8, 1_000)
     t.read(st.EVENT, st.EV_DEFER, st.EV_DEFER | st.EV_SLICE_DONE)

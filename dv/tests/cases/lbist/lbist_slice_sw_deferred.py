@@ -41,6 +41,7 @@ def build(t):
     # the late grant is given back, and a run after it passes
     t.qsc_delay(2)
     t.idle(100)
+    t.qsc_window(ack_to_fall=1)
     t.read(st.STATUS, 0, st.ST_WINDOW | st.ST_TEST_BUSY)
     t.tests(1)
     t.write(st.EVENT, 0xFF)
@@ -51,6 +52,7 @@ def build(t):
     t.live(1 << seg)
     start(t, seg, first)
     deferred(t, seg, 500)
+    t.qsc_window(ack_to_fall=1)
     t.read(st.EVENT, st.EV_RUN_DONE, 0xFF)
     t.read(st.DEFER_CNT, 1 << 16)
     t.check_record(seg)

@@ -25,6 +25,9 @@ def build(t):
 
     # the late grant is given back unused, then slices run again
     t.qsc_delay(2)
+    t.wait_port("req", value=0, limit=100)
+    t.qsc_window(ack_to_fall=1)
+    t.tests(0)
     t.wait_tests(1, 2_000)
     t.write(st.EVENT, 0xFF)
 
@@ -32,6 +35,9 @@ def build(t):
     t.qsc_delay(80)
     t.poll(st.DEFER_CNT, 0xFFFF_FFFF, 2 | 2 << 16, 2_000)
     t.qsc_delay(2)
+    t.wait_port("req", value=0, limit=100)
+    t.qsc_window(req_to_ack=80, ack_to_fall=1)
+    t.tests(1)
     t.wait_tests(2, 2_000)
     t.write(st.SLICE_PERIOD, 0)
     t.idle(300)
