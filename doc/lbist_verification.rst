@@ -294,7 +294,8 @@ The segment model is a stand-in, so the tests say nothing of the fault
 coverage of the real engine or of its scan chains. The clock gate is
 modelled at the cycle level, so glitches and the hold time of the gate's
 latch are not checked. A signature with the X chain unmasked is unknown and
-only its verdict in a 4-state run is looked at. The length of a dump unload
-depends on the reads and is bounded but not predicted. The TAP side is
-checked through register values and the status segment, and the
+is not checked. The length of a dump unload depends on the reads, so a dump
+run is checked for its strobes, its slices and the cycles that follow its
+last strobe, but not for the spacing of the strobes of its last unload. The
+TAP side is checked through register values and the status segment, and the
 synchronizers are not checked for metastability.

@@ -59,13 +59,13 @@ module cmb_lbist_seg_model #(
   bit last_capture;
 
   // counters and checks
-  int unsigned strobes;
-  int unsigned captures;
-  int unsigned tests;
-  bit clamp_error;
-  bit reset_error;
-  bit gate_error;
-  int unsigned error_count;
+  int unsigned strobes = 0;
+  int unsigned captures = 0;
+  int unsigned tests = 0;
+  bit clamp_error = 1'b0;
+  bit reset_error = 1'b0;
+  bit gate_error = 1'b0;
+  int unsigned error_count = 0;
 
   bit four_state;
 
@@ -195,10 +195,10 @@ module cmb_lbist_seg_model #(
   end
 
   // sequence checks
-  bit test_q;
-  bit iso_q;
-  bit dirty;
-  bit test_reset;
+  bit test_q = 1'b0;
+  bit iso_q = 1'b0;
+  bit dirty = 1'b0;
+  bit test_reset = 1'b0;
 
   function automatic void report(string what);
     error_count++;
