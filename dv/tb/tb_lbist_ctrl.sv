@@ -1,5 +1,7 @@
 module tb;
 
+  timeunit 1ns; timeprecision 1ps;
+
   import cmb_lbist_pkg::*;
 
 `ifdef LBIST_SMALL
@@ -560,15 +562,22 @@ module tb;
     if (last_result.isolated) report("abort while fetching recorded");
     u_rom.set_latency(1, 4);
 
-    // abort while isolating
-    wait_cycles(20);
-    sw_start(1, 0, 0);
-    while (seg_iso == '0) wait_cycles(1);
-    wait_cycles(2);
-    sw_abort();
-    wait_result(100);
-    expect_result(ORIGIN_SW, OUT_ABORTED, 1, "abort while isolating");
-    if (!last_result.isolated) report("abort while isolating not recorded");
+    // abort while isolating, from I to I+4
+    for (int k = 0; k <= 4; k++) begin
+      wait_cycles(20);
+      sw_start(1, 0, 0);
+      while (seg_iso == '0) wait_cycles(1);
+      wait_cycles(k);
+      sw_abort();
+      wait_result(100);
+      expect_result(ORIGIN_SW, OUT_ABORTED, 1, "abort while isolating");
+      if (!last_result.isolated) report("abort while isolating not recorded");
+      if (t_rst_fall != t_abort + 1)
+        report($sformatf("abort at I+%0d: reset fell at %0d", k, t_rst_fall));
+      if ((k == 0) != (t_test < 0))
+        report($sformatf("abort at I+%0d: test rose at %0d", k, t_test));
+      if (t_cmd >= 0) report($sformatf("abort at I+%0d: command given", k));
+    end
 
     // abort in the patterns
     wait_cycles(20);
