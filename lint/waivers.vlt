@@ -27,5 +27,5 @@ lint_off -rule PINCONNECTEMPTY -file "*/cmb_lbist_access.sv" -match "*diag_*"
 lint_off -rule UNUSEDPARAM -file "*/cmb_lbist_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_lbist_pkg.sv"
 
-// the abort field of the register outputs is never a C++ name, because the model renames struct members
+// the abort field of the register outputs is a bit range of a packed struct, which never becomes a C++ name
 lint_off -rule SYMRSVDWORD -file "*/cmb_lbist_pkg.sv" -match "*abort*"
