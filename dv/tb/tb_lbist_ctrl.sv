@@ -259,6 +259,7 @@ module tb;
   longint t_iso_fall;
   int post_gap;
   longint t_start;
+  int unsigned num_sw_results;
   longint t_abort;
   longint t_req_rise;
   int num_defer_inc;
@@ -321,6 +322,7 @@ module tb;
         if (seg_rst_n != '1) report("segments held after post");
       end
       if (regs.start) t_start = cyc;
+      if (result.valid && result.origin == ORIGIN_SW) num_sw_results++;
       if (regs.abort) t_abort = cyc;
       if (qsc_req && !$past(qsc_req)) t_req_rise = cyc;
       if (result.valid && result.outcome == OUT_DEFERRED && result.origin == ORIGIN_SLICE) begin
@@ -458,6 +460,7 @@ module tb;
     longint t0;
     int n;
     num_errors = 0;
+    num_sw_results = 0;
     post_gap = -1;
     ack_delay = 3;
     live_at_ack = '0;
@@ -693,6 +696,59 @@ module tb;
       report($sformatf("%0d deferrals gave %0d events", num_defer_inc, num_defer_evt - n));
     end
     live_at_ack = '0;
+
+    // random traffic beside slices: every start ends in exactly one software result
+    regs.slice_period = 24'd30;
+    regs.qsc_timeout = 16'd40;
+    for (int i = 0; i < 80; i++) begin
+      int unsigned first_result;
+      ack_delay = ($urandom_range(5) == 0) ? -1 : int'($urandom_range(30, 1));
+      live_at_ack = NSEG'($urandom);
+      regs.seg_en = '0;
+      regs.seg_en[NSEG-1:0] = NSEG'($urandom);
+      regs.entry.ctl = ctl_word(
+          $urandom_range(
+              3, 1
+          ),
+          1 << $urandom_range(
+              3
+          ),
+          $urandom_range(
+              3, 1
+          ),
+          $urandom_range(
+              1
+          ),
+          0,
+          0,
+          $urandom_range(
+              9) != 0
+      );
+      regs.entry.seed = $urandom_range(3);
+      regs.entry.signature = ($urandom_range(1) != 0) ? GOOD_SIG : 64'h0;
+      first_result = num_sw_results;
+      sw_start($urandom_range(NSEG - 1), $urandom_range(CFG.entries - 1), $urandom_range(1));
+      if ($urandom_range(2) == 0) begin
+        wait_cycles($urandom_range(80, 1));
+        if (num_sw_results == first_result) sw_abort();
+      end
+      n = 0;
+      while (num_sw_results == first_result && n < 20000) begin
+        wait_cycles(1);
+        n++;
+      end
+      if (num_sw_results != first_result + 1)
+        report($sformatf("start %0d gave %0d results", i, num_sw_results - first_result));
+      wait_cycles($urandom_range(20));
+    end
+    regs.slice_period = '0;
+    ack_delay = 2;
+    n = 0;
+    while (window && n < 20000) begin
+      wait_cycles(1);
+      n++;
+    end
+    if (window) report("window held after the random traffic");
 
     if (num_errors == 0 && u_rom.errors() == 0) $display("TEST tb_lbist_ctrl PASS");
     else $error("TEST tb_lbist_ctrl FAIL %0d errors", num_errors + u_rom.errors());
