@@ -461,13 +461,6 @@ module tb_lbist_top;
             cur.between++;
             if (cur.first_strobe < 0) cur.first_strobe = cycle;
             cur.last_strobe = cycle;
-            if (x_seg == s && cur.groups != 0 && $isunknown(scan_out[s] & ~x_mask)) begin
-              x_hits++;
-              if (x_hits <= MAX_REPORTS) begin
-                fail($sformatf("unknown scan-out %b of segment %0d reaches the MISR", scan_out[s],
-                               s));
-              end
-            end
           end
           if (capture) begin
             cur.captures++;
@@ -498,6 +491,38 @@ module tb_lbist_top;
     req_q   <= qsc_req === 1'b1 && rst_n === 1'b1;
     err_q   <= lbist_err === 1'b1 && rst_n === 1'b1;
     fence_q <= eng_fence === 1'b1 && rst_n === 1'b1;
+  end
+
+  // An unload strobe of the watched segment must find every unmasked chain known,
+  // since the MISR takes that slice. in_test and the record are sampled as the
+  // previous falling edge left them, so a capture group has been seen before.
+  logic x_unload_strobe;
+  logic [NC-1:0] x_scan_out;
+
+  always_comb begin
+    x_unload_strobe = 1'b0;
+    x_scan_out = '0;
+    for (int i = 0; i < NSEG; i++) begin
+      if (x_seg == i) begin
+        x_unload_strobe = in_test && cur.seg == i && cur.groups != 0 &&
+            seg_clk_en[i] === 1'b1 && seg_se[i] === 1'b1;
+        x_scan_out = scan_out[i];
+      end
+    end
+  end
+
+  property p_no_x_to_misr;
+    @(negedge clk) disable iff (rst_n !== 1'b1 || !armed)
+        x_unload_strobe |-> !$isunknown(x_scan_out & ~x_mask);
+  endproperty
+
+  a_no_x_to_misr :
+  assert property (p_no_x_to_misr)
+  else begin
+    x_hits++;
+    if (x_hits <= MAX_REPORTS) begin
+      fail($sformatf("unknown scan-out %b of segment %0d reaches the MISR", x_scan_out, x_seg));
+    end
   end
 
   function automatic void spread(inout int low, inout int high, input int value);
@@ -596,6 +621,17 @@ module tb_lbist_top;
     expect_at("seg_test_o fall", r.test_fall, e + 2, number);
     expect_at("seg_rst_no rise", r.rst_rise, e + resets + 1, number);
     expect_at("seg_iso_o fall", r.iso_fall, e + resets + 3, number);
+  endfunction
+
+  function automatic void check_error_rise(int number);
+    longint fall;
+    if (!rec_exists(number)) return;
+    fall = recs[number].iso_fall;
+    if (err_at != fall + 1 || fence_at != fall + 1) begin
+      fail($sformatf(
+           "lbist_err_o rose %0d and eng_fence_o %0d cycles after the fall of seg_iso_o of test %0d, expected 1",
+           err_at - fall, fence_at - fall, number));
+    end
   endfunction
 
   function automatic void measure_period(int number, int expected, string name);
@@ -904,16 +940,7 @@ module tb_lbist_top;
             end
           end
         end
-        "errat":
-        if (read_args(1) && rec_exists(int'(arg[0]))) begin
-          if (err_at != recs[int'(arg[0])].iso_fall + 1 ||
-              fence_at != recs[int'(arg[0])].iso_fall + 1) begin
-            fail($sformatf(
-                 "lbist_err_o rose %0d and eng_fence_o %0d cycles after the fall of seg_iso_o of test %0d, expected 1",
-                 err_at - recs[int'(arg[0])].iso_fall, fence_at - recs[int'(arg[0])].iso_fall,
-                 arg[0]));
-          end
-        end
+        "errat": if (read_args(1)) check_error_rise(int'(arg[0]));
         "twait":
         if (read_args(2)) begin
           longint start;
