@@ -448,6 +448,14 @@ class Test:
         self.emit("tchk", number, seg, self.seg_len(seg), entry.div, entry.gap,
                   2 if entry.loc else 1, entry.patterns, self.cfg.reset_cycles, int(dump))
 
+    def check_release(self, number, seg, e, held=False, strobes=None):
+        """Release of a test cut short (an abort), with E = I + e: seg_se_o low from
+        E (never high if e <= 5), seg_rst_no falling at E+1, seg_test_o falling at
+        E+2 (never rising if e is 0), seg_rst_no rising at E+R+1 and seg_iso_o
+        falling at E+R+3. strobes, if given, is the number of strobes of the test."""
+        self.emit("trel", number, seg, e, self.cfg.reset_cycles, int(held),
+                  0xFFFF_FFFF if strobes is None else strobes)
+
     def measure_period(self, number, name, limit):
         self.emit("mperiod", number, limit, name)
 

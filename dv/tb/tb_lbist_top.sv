@@ -333,6 +333,7 @@ module tb_lbist_top;
     int settle_min;
     int settle_max;
     bit shifted;
+    bit rst_q;
     bit held;
     bit se_q;
     bit done;
@@ -421,6 +422,7 @@ module tb_lbist_top;
         cur.settle_max = 0;
         cur.shifted = 1'b0;
         cur.held = seg_rst_n[s] !== 1'b1;
+        cur.rst_q = 1'b0;
         cur.se_q = 1'b0;
         cur.done = 1'b0;
         in_test = 1'b1;
@@ -444,7 +446,8 @@ module tb_lbist_top;
           if (seg_se[s] !== 1'b1 && cur.se_q) cur.se_fall = cycle;
           cur.se_q = seg_se[s] === 1'b1;
           if (cur.held && seg_rst_n[s] === 1'b1 && cur.held_rise < 0) cur.held_rise = cycle;
-          if (seg_rst_n[s] !== 1'b1 && cur.se_rise >= 0 && cur.rst_fall < 0) cur.rst_fall = cycle;
+          if (seg_rst_n[s] !== 1'b1 && cur.rst_q && cur.rst_fall < 0) cur.rst_fall = cycle;
+          cur.rst_q = seg_rst_n[s] === 1'b1;
           if (seg_rst_n[s] === 1'b1 && cur.rst_fall >= 0 && cur.rst_rise < 0) cur.rst_rise = cycle;
 
           strobe  = seg_clk_en[s] === 1'b1 && seg_se[s] === 1'b1;
@@ -632,6 +635,35 @@ module tb_lbist_top;
            "lbist_err_o rose %0d and eng_fence_o %0d cycles after the fall of seg_iso_o of test %0d, expected 1",
            err_at - fall, fence_at - fall, number));
     end
+  endfunction
+
+  // release of a test cut short, with E = I + e chosen by the case
+  function automatic void check_release(int number, int seg, int e, int resets, bit held,
+                                        int strobes);
+    test_rec_t r;
+    longint end_at;
+    if (!rec_exists(number)) return;
+    r = recs[number];
+    end_at = r.iso_rise + e;
+    $display("test %0d: %0d strobes, %0d capture pulses, E at I + %0d", number, r.strobes,
+             r.captures, e);
+    expect_count("segment", r.seg, seg, number);
+    if (held) expect_at("release of the held reset", r.held_rise, r.iso_rise + 2, number);
+    if (e <= 5) begin
+      if (r.se_rise >= 0) expect_at("seg_se_o rise (none expected)", r.se_rise, -1, number);
+    end else begin
+      expect_at("seg_se_o fall (E)", r.se_fall, end_at, number);
+    end
+    if (e == 0) begin
+      if (r.test_rise >= 0) expect_at("seg_test_o rise (none expected)", r.test_rise, -1, number);
+    end else begin
+      expect_at("seg_test_o rise", r.test_rise, r.iso_rise + 1, number);
+      expect_at("seg_test_o fall", r.test_fall, end_at + 2, number);
+    end
+    expect_at("seg_rst_no fall", r.rst_fall, end_at + 1, number);
+    expect_at("seg_rst_no rise", r.rst_rise, end_at + resets + 1, number);
+    expect_at("seg_iso_o fall", r.iso_fall, end_at + resets + 3, number);
+    if (strobes >= 0) expect_count("strobes", r.strobes, strobes, number);
   endfunction
 
   function automatic void measure_period(int number, int expected, string name);
@@ -939,6 +971,11 @@ module tb_lbist_top;
                              ready_at - release_at, expected - release_at));
             end
           end
+        end
+        "trel":
+        if (read_args(6)) begin
+          check_release(int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]), arg[4][0],
+                        arg[5][31] ? -1 : int'(arg[5]));
         end
         "errat": if (read_args(1)) check_error_rise(int'(arg[0]));
         "twait":
