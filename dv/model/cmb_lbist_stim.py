@@ -523,6 +523,42 @@ class Test:
         self.emit("qscwin", int(req_to_ack is not None), req_to_ack or 0,
                   int(ack_to_fall is not None), ack_to_fall or 0)
 
+    def random_runs(self, count, rng, max_patterns=12, long_patterns=6):
+        """count software runs of random entries, half of them from the ROM and half
+        with one random fault, each counted as one case that agrees or not."""
+        outcomes = {PASS: 0, FAIL: 0}
+        for number in range(count):
+            seg = rng.randrange(self.nseg)
+            patterns = max_patterns if self.seg_len(seg) <= 20 else long_patterns
+            if rng.random() < 0.5:
+                entry = self.random_entry(seg, rng, max_patterns=patterns)
+            else:
+                entry = lm.random_entry(self.cfg, seg, rng, max_patterns=patterns)
+            from_rom = rng.random() < 0.5
+            label = (f"{number} seg {seg} seed {entry.seed:08x} P {entry.patterns} "
+                     f"D {entry.div} G {entry.gap} loc {int(entry.loc)} mask {entry.mask:x}")
+            faulty = rng.random() < 0.5
+            if faulty:
+                kind, chain, cell = self.random_fault(seg, rng)
+                self.fault(seg, kind, chain, cell)
+                label += f" fault {kind} {chain} {cell}"
+            self.case_begin(label + (" rom" if from_rom else " regs"))
+            self.monitor_clear()
+            if from_rom:
+                index = rng.randrange(self.cfg.entries)
+                entries = [self.entry(seg, patterns=1, seed=k + 1) for k in range(index)]
+                self.rom({seg: entries + [entry]})
+                outcome, _ = self.sw_run(seg, index=index)
+            else:
+                outcome, _ = self.sw_run(seg, entry)
+            self.check_test(0, seg, entry)
+            outcomes[outcome] += 1
+            self.case_end()
+            if faulty:
+                self.clear_faults(seg)
+        self.note(f"{outcomes[PASS]} PASS and {outcomes[FAIL]} FAIL expected")
+        return outcomes
+
     # group bookkeeping
 
     def case_begin(self, label):
