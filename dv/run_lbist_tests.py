@@ -42,6 +42,8 @@ def parse_args():
     parser.add_argument("--coverage", action="store_true",
                         help="Verilator only: line, branch and cover-point data, one file a test")
     parser.add_argument("--plusargs", default="", help="extra plusargs of every run")
+    parser.add_argument("--seed", type=int, default=None,
+                        help="simulator seed of every case instead of its own")
     return parser.parse_args()
 
 
@@ -88,7 +90,7 @@ def run_one(args, test, binaries):
     name = test.name
     cfg = test.options["cfg"]
     stim = os.path.join(args.build, name + ".stim")
-    seed = test.options["seed"]
+    seed = test.options["seed"] if args.seed is None else args.seed
     plusargs = [f"+test={name}", f"+stim={stim}", f"+max_cycles={test.options['max_cycles']}"]
     plusargs += shlex.split(args.plusargs)
     if args.sim == "verilator":
