@@ -131,7 +131,6 @@ class Test:
         self.faults = {s: [] for s in range(self.nseg)}
         self.records = [Record() for _ in range(self.nseg)]
         self.rom_errors = set()
-        self.tests_seen = 0
         self.cases = 0
         self.post_en = 0
         self.qsc_timeout = QSC_TIMEOUT_RESET
@@ -264,7 +263,6 @@ class Test:
     def reset(self, cycles=4):
         self.records = [Record() for _ in range(self.nseg)]
         self.qsc_timeout = QSC_TIMEOUT_RESET
-        self.tap.acc_err = None
         self.emit("rst", cycles)
 
     def idle(self, cycles):
@@ -353,7 +351,6 @@ class Test:
             outcome, signature = NOT_RUN, 0
         else:
             outcome, signature = self.expect(seg, entry)
-        self.tests_seen += 0 if outcome == NOT_RUN else 1
         self.record(seg, outcome, signature, 0 if from_regs else index)
         if check:
             status = outcome | RS_DONE | seg << 8 | int(from_regs) << 16
@@ -419,7 +416,6 @@ class Test:
         self.wait_ready(limit)
         for seg, index, outcome, signature in runs:
             self.record(seg, outcome, signature, index)
-        self.tests_seen += sum(1 for r in runs if r[2] != NOT_RUN)
         if check:
             self.read(POST_RESULT, failed | tested << 8 | 1 << 16, ones(17))
             self.outputs(err=bool(failed), fence=bool(failed), ready=True)
@@ -672,7 +668,6 @@ def generate(path, out_dir):
     test = Test(name, getattr(module, "CONFIG", "default"))
     test.options["seed"] = getattr(module, "SEED", 1)
     test.options["max_cycles"] = getattr(module, "MAX_CYCLES", 2_000_000)
-    test.options["four_state"] = getattr(module, "FOUR_STATE", False)
     test.options["random_init"] = getattr(module, "RANDOM_INIT", False)
     module.build(test)
     with open(os.path.join(out_dir, name + ".stim"), "w") as handle:

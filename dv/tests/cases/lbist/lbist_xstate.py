@@ -4,7 +4,6 @@ import cmb_lbist_stim as st
 
 CONFIG = "small"
 MAX_CYCLES = 100_000
-FOUR_STATE = True
 
 
 def build(t):
