@@ -132,7 +132,6 @@ class Test:
         self.records = [Record() for _ in range(self.nseg)]
         self.rom_errors = set()
         self.cases = 0
-        self.post_en = 0
         self.qsc_timeout = QSC_TIMEOUT_RESET
         self.rng = random.Random(name)
 
@@ -196,6 +195,7 @@ class Test:
     def rom(self, lists):
         """Load the ROM with a list of entries for each segment, unlisted segments empty."""
         self.lists = {s: list(lists.get(s, [])) for s in range(self.nseg)}
+        self.rom_errors = set()
         self.emit("romclr")
         for addr, word in sorted(lm.rom_image(self.cfg, self.lists).items()):
             self.emit("romw", addr, word)
@@ -257,7 +257,6 @@ class Test:
     # resets and waits
 
     def strap(self, post_en):
-        self.post_en = post_en
         self.emit("strap", int(post_en))
 
     def reset(self, cycles=4):
