@@ -7,12 +7,19 @@ MAX_CYCLES = 100_000
 
 def abort_at(t, seg, entry, cycle):
     """Abort a run from the entry registers so that it acts in cycle I + cycle
-    (cycle >= 3), and return the outcome the test table gives."""
+    (cycle >= 3)."""
     t.sw_start(seg, entry)
     t.wait_port("iso", seg, 1, offset=cycle - 3, limit=2_000)
     t.write(st.CTRL, st.ABORT)
+
+
+def stop_after(t, seg, entry, cycle):
+    """E relative to I and the strobes made for an abort acting in I + cycle."""
+    if cycle < 5:
+        return cycle, 0
     strobes = lm.strobe_cycles(t.cfg, seg, entry)
-    return st.ABORTED if cycle <= strobes[-1] else None
+    done = [s for s in strobes if s < cycle]
+    return strobes[len(done)] + 1, len(done) + 1
 
 
 def build(t):
@@ -67,6 +74,8 @@ def build(t):
         t.note(f"abort_in_cycle_I+{cycle}")
         abort_at(t, seg, entry, cycle)
         t.sw_finish(seg, entry, outcome=st.ABORTED, limit=500)
+        e, strobes = stop_after(t, seg, entry, cycle)
+        t.check_release(tests, seg, e, strobes=strobes)
         t.record(seg, st.ABORTED, 0, 0)
         t.check_record(seg)
         t.read(st.SEG_SIG0(seg), entry.signature)
