@@ -51,3 +51,16 @@ def build(t):
     t.read(st.DEFER_CNT, 0)
     t.outputs(err=1, fence=1)
     t.tests(tests + 1)
+
+    # in POST the error ends the segment's list, and POST goes on
+    t.write(st.ERR, 0x3)
+    t.rom({0: [t.entry(0, patterns=1, seed=0x600D_0001),
+               t.entry(0, patterns=2, seed=0x600D_0002, last=True)],
+           seg: entries})
+    for word in (0, 3, 5):
+        t.rom_error(0, 1, word, True)
+        t.rom_error(seg, 0, 5 - word, True)
+        t.post()
+        t.rom_error(0, 1, word, False)
+        t.rom_error(seg, 0, 5 - word, False)
+    t.post()
