@@ -43,8 +43,13 @@ def build(t):
     start(t, seg, entry)
     t.poll(st.DUMP_INFO, 1 << 31 | 0x7 << 16, 1 << 31 | depth << 16, 2_000)
     t.idle(50)
+    t.write(st.IRQ_EN, st.EV_ABORTED)
     t.write(st.CTRL, st.ABORT)
+    t.poll(st.RUN_STATUS, st.RS_DONE, st.RS_DONE, 500)
+    t.outputs(irq=1)
     aborted(t, seg)
+    t.outputs(irq=0)
+    t.write(st.IRQ_EN, 0)
     t.tests(2)
 
     # abort after two slices have been read, stalled again

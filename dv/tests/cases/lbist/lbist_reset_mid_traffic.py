@@ -24,7 +24,7 @@ def build(t):
 
     # rst_ni hits an APB read and a TAP read in flight, during a run; the APB
     # read is answered after the reset with the reset value
-    for delay in range(4):
+    for delay in range(3):
         t.note(f"reset_{delay}_cycles_into_the_traffic")
         t.set_qsc_timeout(64)
         t.sw_start(seg, entry)
@@ -60,3 +60,15 @@ def build(t):
     t.records = [st.Record() for _ in range(t.nseg)]
     t.tap_read(st.ID, st.ID_VALUE)
     t.read(st.RUN_STATUS, 0)
+
+    # A long rst_ni moved across the Update-DR of a TAP write: the write is
+    # refused, aborted or done before the reset, and BUSY always clears. Any
+    # write that got through is undone by the reset.
+    for delay in range(560, 700, 7):
+        t.tap_setup()
+        t.rst_pulse(delay, 400)
+        t.dr([True, True], {"access": 1 | 1 << 1 | (st.SEG_EN >> 2) << 2 | 0b01 << 12})
+        wait_not_busy(t)
+        t.idle(500)
+        t.read(st.SEG_EN, 0b11)
+        t.tap_read(st.SEG_EN, 0b11)

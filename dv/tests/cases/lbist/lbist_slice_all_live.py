@@ -18,9 +18,14 @@ def build(t):
     t.poll(st.DEFER_CNT, 0xFFFF, 7, 5_000)
     t.qsc_window(ack_to_fall=1)
     t.read(st.EVENT, 0, st.EV_DEFER)
+    t.write(st.IRQ_EN, st.EV_DEFER)
+    t.outputs(irq=0)
     t.poll(st.DEFER_CNT, 0xFFFF, 8, 1_000)
     t.read(st.EVENT, st.EV_DEFER, st.EV_DEFER | st.EV_SLICE_DONE)
+    t.outputs(irq=1)
     t.write(st.EVENT, st.EV_DEFER)
+    t.outputs(irq=0)
+    t.write(st.IRQ_EN, 0)
 
     # the run of eight starts again after the event
     t.poll(st.DEFER_CNT, 0xFFFF, 15, 5_000)
