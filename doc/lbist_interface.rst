@@ -77,7 +77,9 @@ output are in the ``clk_i`` domain and are reset by ``rst_ni``.
 
 While ``rst_ni`` is low, ``pready_o`` is low and the TAP refuses every
 register access, so no port accepts a transfer while the logic behind it is
-in reset.
+in reset. An APB transfer that ``rst_ni`` catches in its setup or access
+phase has no effect and is answered with ``PSLVERR`` once the reset is
+released.
 
 Ports
 -----
@@ -329,7 +331,8 @@ the entry, with the segment not isolated. A DEFERRED is decided in the cycle
 after the acknowledge, or in the cycle in which the time-out expires. The
 record, ``RUN_STATUS``, the events and the counters change at the end of the
 deciding cycle, so ``lbist_err_o`` and ``eng_fence_o`` rise in the next
-cycle.
+cycle. When the abort or time-out of a waiting software run is decided in
+the same cycle as the result of another run, it is given one cycle later.
 
 POST
 ----
@@ -431,8 +434,9 @@ set, whatever the outcome. A software run on a segment not enabled in
 ``SEG_EN`` is allowed. ``FAIL_ENTRY`` of a run takes ``RUN_CFG.ENTRY``,
 also for a run from the entry registers.
 
-A software run that has not been granted a window ``QSC_TIMEOUT`` cycles
-after its start ends as DEFERRED, also when the handshake is still held by
+A software run whose START acts at the end of cycle ``n`` and that has seen
+no acknowledge of its own by cycle ``n+1+QSC_TIMEOUT`` ends as DEFERRED in
+that cycle, also when the handshake is still held by
 an earlier request or waits for an acknowledge to fall. Its request, if it
 has risen, stays high until the acknowledge and that grant is released
 unused. ``EVENT.QSC_TIMEOUT`` and ``DEFER_CNT.TIMEOUTS`` count only the
@@ -463,7 +467,8 @@ depends on where the run is in that cycle.
                                     ``a``, even if it is the last strobe of the test: the
                                     cycle after that strobe is ``E``, ABORTED, status
                                     recorded
-   stalled in a dump unload         cycle ``a`` is taken as ``E``, ABORTED, status recorded
+   stalled in a dump unload         the stalled cycle ``a`` stands for the stopping strobe,
+                                    so ``E`` is ``a+1``, ABORTED, status recorded
    past the last strobe             ignored, the compare gives the outcome
    ================================ =========================================================
 
