@@ -6,6 +6,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
@@ -49,14 +50,23 @@ def suites(args):
                   "--jobs", top_jobs, "--build-timeout", "1800"]),
         ("bira maps", [sys.executable, "dv/run_bira_maps.py", "--sim", sim_tb.split(" -f ")[0],
                        "--build", f"{build}/bira_maps"]),
+        ("lbist sim", [sys.executable, "dv/run_lbist_tests.py", "--sim", "sim", "--sim-cmd",
+                       sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
+                       f"{build}/lbist_sim", "--jobs", jobs]),
+        ("lbist verilator", [sys.executable, "dv/run_lbist_tests.py", "--sim", "verilator",
+                             "--verilator", vl, "--build", f"{build}/lbist_vl", "--jobs", jobs]),
+        ("lbist jtag", [sys.executable, "dv/run_lbist_jtag.py", "--verilator", vl, "--build",
+                        f"{build}/lbist_jtag", "--jobs", jobs, "--build-timeout", "1800"]),
+        ("lbist model", [sys.executable, "dv/model/test_cmb_lbist_model.py"]),
     ]
 
 
 def run_suite(name, cmd, log):
+    start = time.time()
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     with open(log) as handle:
-        return name, result.returncode, handle.read()
+        return name, result.returncode, handle.read(), time.time() - start
 
 
 def main():
@@ -88,8 +98,8 @@ def main():
             log = os.path.join(ROOT, args.build, name.replace(" ", "_") + ".log")
             futures.append(pool.submit(run_suite, name, cmd, log))
         for future in futures:
-            name, code, text = future.result()
-            print(f"== {name}")
+            name, code, text, took = future.result()
+            print(f"== {name} ({took:.0f} s)")
             counted = False
             for line in text.splitlines():
                 match = VERDICT.match(line)
@@ -104,7 +114,7 @@ def main():
                         failed += 1
                         print(line)
                     counted = True
-                elif re.search(r"agreement|requirement|disagree", line):
+                elif re.search(r"agreement|requirement|disagree|^MEASURE |^AGREE ", line):
                     print(line)
             closing = CLOSING.findall(text)
             if not counted and closing:

@@ -24,6 +24,9 @@ UNITS = [
     ("tt", "dv/tb/tb_tt.f", "tb", r"tb_tt: all checks passed", [[]], [1, 2]),
     ("tt_formal", "dv/formal/tt/tb_tt_formal.f", "tb_tt_formal", r"tb_tt_formal: PASS", [[]], [1]),
     ("fault", "dv/tb/tb_fault.f", "tb", r"tb_fault: PASS", [[], ["CMB_SMALL"]], [1, 2]),
+    ("lbist_seq", "dv/tb/tb_lbist_seq.f", "tb", r"tb_lbist_seq: \d+ tests PASS", [[]], [1, 2]),
+    ("lbist_ctrl", "dv/tb/tb_lbist_ctrl.f", "tb", r"TEST tb_lbist_ctrl PASS",
+     [[], ["LBIST_SMALL"], ["LBIST_MIXED"]], [1]),
 ]
 
 FAIL = re.compile(r"\bFAIL(ED)?\b|%Error|\bError\b|[Aa]ssertion failed")
