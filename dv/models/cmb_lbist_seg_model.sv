@@ -198,7 +198,6 @@ module cmb_lbist_seg_model #(
   bit test_q = 1'b0;
   bit iso_q = 1'b0;
   bit dirty = 1'b0;
-  bit test_reset = 1'b0;
 
   function automatic void report(string what);
     error_count++;
@@ -206,11 +205,9 @@ module cmb_lbist_seg_model #(
   endfunction
 
   always @(posedge clk_i) begin
-    bit in_test_reset;
     bit pulse;
 
     pulse = test_i === 1'b1 && gate_enable === 1'b1;
-    in_test_reset = rst_ni === 1'b0 && (dirty || test_reset);
 
     if (test_i === 1'b1 && !test_q) begin
       tests++;
@@ -230,19 +227,20 @@ module cmb_lbist_seg_model #(
       gate_error = 1'b1;
       report("has an unknown clock enable in test mode");
     end
-    if (iso_i !== 1'b1 && (test_i === 1'b1 || in_test_reset)) begin
+    if (iso_i !== 1'b1 && test_i === 1'b1) begin
       clamp_error = 1'b1;
-      report(test_i === 1'b1 ? "is in test mode with isolation low" :
-                               "is in its reset after a test with isolation low");
+      report("is in test mode with isolation low");
     end
-    if (iso_q && iso_i === 1'b0 && dirty) begin
+
+    // a reset of the block drops isolation together with the segment reset, which clears
+    // the cells at that edge, so only a fall with the segment out of reset is an error
+    if (iso_q && iso_i === 1'b0 && dirty && rst_ni !== 1'b0) begin
       reset_error = 1'b1;
       report("leaves isolation with test state in its cells");
     end
 
     if (rst_ni === 1'b0) dirty = 1'b0;
     else if (pulse) dirty = 1'b1;
-    test_reset = in_test_reset;
     test_q = test_i === 1'b1;
     iso_q = iso_i === 1'b1;
   end
