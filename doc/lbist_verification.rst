@@ -315,6 +315,26 @@ The following must be seen in a passing suite:
 * ``rst_ni`` at each step of a test and during POST, and TRST at each TCK
   phase of a dump read.
 
+Running
+-------
+
+The runner generates the stimulus of every case and runs the cases in
+parallel::
+
+   python3 dv/run_lbist_tests.py --sim verilator
+   python3 dv/run_lbist_tests.py --sim sim --sim-cmd "CMD" --sim-random "OPTIONS"
+
+``CMD`` and ``OPTIONS`` are the simulator's command template and its random
+start options, taken from the make variables of the tool folder. Under
+Verilator one build is made per configuration. Cases are named on the
+command line to run a subset, and the runner closes with ``N passed, M
+failed``. ``python3 dv/run_lbist_jtag.py`` runs the JTAG test and
+``python3 dv/model/test_cmb_lbist_model.py`` the model's self-checks.
+``make test`` runs all of them together with the memory BIST's tests. The
+model also prints the signature of one test from the command line::
+
+   python3 dv/model/cmb_lbist_model.py --cfg small --seg 0 --seed 0x1234 --patterns 4 --dump
+
 Not checked
 -----------
 
