@@ -461,3 +461,154 @@ specification changes that those rows brought.
      - Each is now given in the specification and matches the RTL.
      - ``tb_fault``, ``tb_repair``, ``tb_tt``; no top-level test places two
        results on different streams in one cycle
+
+Logic BIST controller
+---------------------
+
+The plan of the logic BIST was reviewed in the same way before design work.
+Rows LR-01 to LR-05 come from that review. Rows LR-06 to LR-16 come from a
+review of its interface specification before the RTL was complete, by a
+reviewer who had only the requirements, the plan and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR-01
+     - With the POST strap set, a segment stayed in reset until it had been
+       tested. Its scan cells then ignore the shift pulses, nothing useful
+       is compacted, and every power-on fails and fences the engine, or
+       passes whatever fault is injected.
+     - high
+     - Step 1 of a test releases ``seg_rst_no`` after ``seg_test_o`` has
+       gated the segment's clocks. POST holds a segment in reset only until
+       its test begins.
+     - ``lbist_post_pass``, ``lbist_post_pass_mixed``, ``lbist_post_full``,
+       ``lbist_post_fault``, ``lbist_post_random``
+   * - LR-02
+     - A software run whose quiesce request times out, or whose segment is
+       live at the acknowledge, left the segment's status as it was, so
+       software read the PASS and signature of an earlier test.
+     - high
+     - ``RUN_STATUS`` is cleared at the start. A time-out or a live segment
+       ends the run as DEFERRED with DONE set, and only a run that executed
+       writes its segment's record.
+     - ``lbist_slice_sw_deferred``
+   * - LR-03
+     - An entry carried a chain length shorter than the segment's chains.
+       Most cells kept the last job's state, so a good segment failed at
+       random in slices and fenced the engine.
+     - high
+     - The longest chain of each segment is in the configuration, and every
+       test shifts exactly that length. Entries carry no length.
+     - ``lbist_mixed_slices``, ``lbist_random_mixed``
+   * - LR-04
+     - The clock enable is a flop, so a strobe is decided a cycle ahead. A
+       dump into a FIFO that is not read overran it by two slices, and with
+       the FIFO full an abort waiting for the next strobe never acted, so
+       the quiesce window was held for good.
+     - high
+     - The sequencer stalls while the free entries are no more than the
+       slices in flight. An abort during a stall acts at once and flushes
+       the FIFO.
+     - ``lbist_dump_no_reads``, ``lbist_dump_slow_reads``,
+       ``lbist_dump_abort``
+   * - LR-05
+     - The debugger read a dump slice through the TAP, the engine half
+       popped it, and TRST fell before the response was shifted out. The
+       retry returned the next slice, so the dump was one slice short.
+     - medium
+     - Reading the dump registers does not pop and gives the slice index. A
+       separate write pops the slice.
+     - ``lbist_dump_tap_trst``
+   * - LR-06
+     - During POST an entry prefetched while the previous test ran was
+       judged at once. A ROM error on it ended POST with
+       ``logic_ready_o`` high while the previous segment was still under
+       test, and the later PASS of that test overwrote the NOT_RUN record.
+     - high
+     - A prefetched entry is judged in the cycle after the running test has
+       ended, so outcomes and records follow the order of the tests.
+     - ``lbist_error_rom_word``, ``lbist_post_random``
+   * - LR-07
+     - After an ``rst_ni`` pulse during a fetch, the ROM's answers to
+       requests made before the reset were taken as words of the next entry.
+     - medium
+     - The ROM shares ``rst_ni`` and gives no answer after a reset to a
+       request made before it.
+     - ``lbist_reset_mid_test``
+   * - LR-08
+     - With a job scheduler that never acknowledges, a software run started
+       after a slice had timed out could never raise its own request and
+       stayed busy for good, and every later START was refused.
+     - medium
+     - A software run that has seen no acknowledge ``QSC_TIMEOUT`` cycles
+       after its start ends as DEFERRED, also while the handshake is held by
+       an earlier request.
+     - ``lbist_slice_sw_deferred``, ``lbist_slice_timeout``
+   * - LR-09
+     - An abort in a dump unload that was not stalled left slices in the
+       FIFO, so the run and its window were held until software read them
+       or aborted again.
+     - medium
+     - Every abort of a dump run flushes the FIFO, with the slices still on
+       their way to it.
+     - ``lbist_dump_abort``
+   * - LR-10
+     - An abort after the compare of a dump run turned a FAIL into ABORTED,
+       leaving the fence up with no FAIL recorded.
+     - medium
+     - Past the last strobe an abort only flushes the FIFO and ends the run,
+       and the outcome stays that of the compare.
+     - ``lbist_dump_abort``
+   * - LR-11
+     - The rule for the fall of the quiesce request contradicted the dump
+       rule, and the cycle of DONE after a dump run was not given.
+     - low
+     - The request falls in the cycle after the run's decision, which for a
+       dump run waits for the FIFO to empty.
+     - ``lbist_dump_no_reads``
+   * - LR-12
+     - An abort that met the acknowledge, the time-out, the last strobe or
+       the first isolation cycle had no defined outcome.
+     - medium
+     - The abort acts in a stated cycle, and the table of aborts gives the
+       outcome for each place of the run in that cycle.
+     - ``lbist_error_abort_steps``, ``lbist_error_abort_sweep``
+   * - LR-13
+     - A START from the entry registers holding an illegal entry was
+       accepted and raised the machine-check error on a good engine.
+     - medium
+     - That START is refused.
+     - ``lbist_error_refused``
+   * - LR-14
+     - The fixed cost of ``L*D+2G+64`` cycles cannot hold for segment resets
+       much longer than 16 cycles, for dump runs, or after several NOT_RUN
+       segments in POST.
+     - medium
+     - The specification states the bound for ``R`` up to 16, every shipped
+       configuration, gives the general bound, leaves dump runs out and
+       counts a POST test from the later of the previous test's end and the
+       previous NOT_RUN.
+     - ``lbist_fixed_cost``, ``lbist_fixed_cost_short``
+   * - LR-15
+     - A START and a due slice that met on an idle handshake had no defined
+       order.
+     - low
+     - Both are sampled in every cycle in which the handshake is free, and
+       software is served first.
+     - ``lbist_slice_sw_priority``
+   * - LR-16
+     - Several register outcomes were open: START and ABORT in one write,
+       ``SEG_EN`` bits above the segment count, the run status fields at
+       START, ``FAIL_ENTRY`` of a run from the registers, ``RUN_DONE`` for
+       ABORTED and DEFERRED, ``SLICE_DONE`` for a NOT_RUN slice and
+       ``POST_RESULT`` without the strap.
+     - low
+     - Each is stated once in the register map.
+     - ``lbist_error_refused``, ``lbist_slice_not_run_defer``

@@ -14,9 +14,18 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 from run_all import CLOSING, VERDICT, known_failures  # noqa: E402
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
-COVER_FILE = os.path.join(ROOT, "dv", "tb", "cmb_cover.sv")
-PLAN = os.path.join(ROOT, "doc", "verification.rst")
 RTL = "rtl/"
+
+# per block: its own RTL files, cover points and test plan; the library units it
+# reuses are counted with the memory BIST
+BLOCKS = {
+    "mbist": {"files": lambda name: not name.startswith("rtl/cmb_lbist_"),
+              "cover": os.path.join(ROOT, "dv", "tb", "cmb_cover.sv"),
+              "plan": os.path.join(ROOT, "doc", "verification.rst")},
+    "lbist": {"files": lambda name: name.startswith("rtl/cmb_lbist_"),
+              "cover": os.path.join(ROOT, "dv", "tb", "cmb_lbist_cover.sv"),
+              "plan": os.path.join(ROOT, "doc", "lbist_verification.rst")},
+}
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LABEL = re.compile(r"^\s*(c(\d\d)_\w+)\s*:\s*$")
 
@@ -43,14 +52,20 @@ def parse_args():
                         help="fail on a missed target or a cover point not hit")
     parser.add_argument("--reuse", action="store_true",
                         help="report on the data already in the build folder, run nothing")
-    return parser.parse_args()
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="mbist",
+                        help="mbist: cmb_top and its tests, lbist: cmb_lbist_top and its tests")
+    args = parser.parse_args()
+    if args.block == "lbist" and "units" in args.suites:
+        parser.error("the logic BIST is measured on its top-level tests only")
+    return args
 
 
 def run_suites(args):
     os.makedirs(args.build, exist_ok=True)
     runs = []
+    runner = "dv/run_lbist_tests.py" if args.block == "lbist" else "dv/run_tests.py"
     if "top" in args.suites:
-        runs.append(("top", [sys.executable, "dv/run_tests.py", "--sim", "verilator", "--coverage",
+        runs.append(("top", [sys.executable, runner, "--sim", "verilator", "--coverage",
                              "--verilator", args.verilator, "--build",
                              os.path.join(args.build, "top"), "--jobs", str(args.jobs),
                              *args.tests]))
@@ -180,7 +195,7 @@ def anchored_lines(lines, first):
     raise CoverageError(f"no endfunction after line {first}")
 
 
-def read_waivers(sources):
+def read_waivers(sources, all_names):
     """Waived lines per file, with the waiver that took each one."""
     if not os.path.exists(WAIVERS):
         raise CoverageError(f"missing {os.path.relpath(WAIVERS, ROOT)}")
@@ -198,6 +213,8 @@ def read_waivers(sources):
             pattern, anchor, reason = parts
             names = [n for n in sources if fnmatch.fnmatch(n, pattern)]
             if not names:
+                if any(fnmatch.fnmatch(n, pattern) for n in all_names):
+                    continue
                 raise CoverageError(f"coverage_waivers.txt:{number}: no RTL file {pattern}")
             taken = 0
             for name in names:
@@ -220,10 +237,10 @@ def read_waivers(sources):
     return waived, waivers
 
 
-def measure(points, waived):
+def measure(points, waived, block):
     files = defaultdict(lambda: {"lines": {}, "branches": {}, "waived": 0, "waived_hit": []})
     for (name, line, column, kind, comment), point in points.items():
-        if not name.startswith(RTL):
+        if not name.startswith(RTL) or not BLOCKS[block]["files"](name):
             continue
         entry = files[name]
         if line in waived[name]:
@@ -301,14 +318,14 @@ def report_uncovered(files, sources, limit):
         print(f"{size:4}  {name}:{first}-{last}  {text[:70]}")
 
 
-def plan_bullets():
-    if not os.path.exists(PLAN):
-        raise CoverageError(f"missing {os.path.relpath(PLAN, ROOT)}")
-    with open(PLAN) as handle:
+def plan_bullets(plan):
+    if not os.path.exists(plan):
+        raise CoverageError(f"missing {os.path.relpath(plan, ROOT)}")
+    with open(plan) as handle:
         text = handle.read()
     match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n)", text, re.M | re.S)
     if not match:
-        raise CoverageError("no 'Cover points' section in doc/verification.rst")
+        raise CoverageError(f"no 'Cover points' section in {os.path.relpath(plan, ROOT)}")
     bullets = []
     for line in match.group(1).splitlines():
         if line.startswith("* "):
@@ -320,13 +337,14 @@ def plan_bullets():
     return bullets
 
 
-def report_covers(points):
-    if not os.path.exists(COVER_FILE):
-        raise CoverageError(f"missing {os.path.relpath(COVER_FILE, ROOT)}")
-    with open(COVER_FILE) as handle:
+def report_covers(points, block):
+    cover_file = BLOCKS[block]["cover"]
+    if not os.path.exists(cover_file):
+        raise CoverageError(f"missing {os.path.relpath(cover_file, ROOT)}")
+    with open(cover_file) as handle:
         labels = [m.group(1) for m in map(COVER_LABEL.match, handle) if m]
     counts = defaultdict(int)
-    cover_name = os.path.relpath(COVER_FILE, ROOT)
+    cover_name = os.path.relpath(cover_file, ROOT)
     for (name, _, _, kind, comment), point in points.items():
         if name == cover_name and kind == "user":
             label = comment.split(".")[-1]
@@ -334,7 +352,7 @@ def report_covers(points):
     unknown = sorted(set(counts) - set(labels))
     if unknown:
         raise CoverageError(f"cover data names unknown cover points: {' '.join(unknown)}")
-    bullets = plan_bullets()
+    bullets = plan_bullets(BLOCKS[block]["plan"])
     missed = []
     hit_total = 0
     print("\ncover points of the test plan")
@@ -381,11 +399,14 @@ def main():
         merged = merge(args, data_files(args))
         points = read_points(merged)
         sources = {}
+        all_names = [os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, RTL, "*.sv"))]
         for path in sorted(glob.glob(os.path.join(ROOT, RTL, "*.sv"))):
-            with open(path) as handle:
-                sources[os.path.relpath(path, ROOT)] = handle.read().splitlines()
-        waived, waivers = read_waivers(sources)
-        files = measure(points, waived)
+            name = os.path.relpath(path, ROOT)
+            if BLOCKS[args.block]["files"](name):
+                with open(path) as handle:
+                    sources[name] = handle.read().splitlines()
+        waived, waivers = read_waivers(sources, all_names)
+        files = measure(points, waived, args.block)
         if not files:
             raise CoverageError("the data holds no point of the RTL")
         missed = report_files(files, args.target)
@@ -393,7 +414,7 @@ def main():
         if absent:
             print(f"no coverage point in: {' '.join(absent)}")
         report_uncovered(files, sources, args.uncovered)
-        missed += report_covers(points)
+        missed += report_covers(points, args.block)
         print(f"\nexclusions ({len(waivers)}), from {os.path.relpath(WAIVERS, ROOT)}")
         for number, pattern, anchor, reason in waivers:
             print(f"  {pattern}: {anchor}  ({reason})")
