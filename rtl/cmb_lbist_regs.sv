@@ -117,7 +117,9 @@ module cmb_lbist_regs
   } seg_record_t;
 
   // apb request
-  // The request is taken in the setup phase so that the access cycle starts from flops.
+  // The request is taken in the setup phase so that the access cycle starts from flops. A
+  // transfer taken in its access phase had its setup phase caught by rst_ni, and is answered
+  // with an error and no effect.
   logic               apb_take;
   logic               apb_req_q;
   logic               apb_ready_q;
@@ -125,6 +127,7 @@ module cmb_lbist_regs
   logic [INDEX_W-1:0] apb_index_q;
   logic [       31:0] apb_wdata_q;
   logic               apb_strb_ok_q;
+  logic               apb_lost_q;
 
   assign apb_take = psel_i & ~apb_req_q & ~apb_ready_q;
 
@@ -139,6 +142,7 @@ module cmb_lbist_regs
       apb_index_q   <= paddr_i[11:2];
       apb_wdata_q   <= pwdata_i;
       apb_strb_ok_q <= pstrb_i == 4'hF;
+      apb_lost_q    <= penable_i;
     end
   end
 
@@ -154,7 +158,7 @@ module cmb_lbist_regs
 
   assign apb_access  = apb_req_q;
   assign tap_access  = tap_req_i.valid & ~tap_ack_q & ~apb_access;
-  assign acc_valid   = apb_access | tap_access;
+  assign acc_valid   = (apb_access & ~apb_lost_q) | tap_access;
   assign acc_write   = apb_access ? apb_write_q : tap_req_i.write;
   assign acc_index   = apb_access ? apb_index_q : tap_req_i.addr[11:2];
   assign acc_wdata   = apb_access ? apb_wdata_q : tap_req_i.wdata;
@@ -511,11 +515,13 @@ module cmb_lbist_regs
       rsp_rdata_q <= '0;
     end else begin
       apb_ready_q <= apb_access;
-      apb_err_q   <= apb_access & refuse;
+      apb_err_q   <= apb_access & (apb_lost_q | refuse);
       tap_ack_q   <= tap_access;
       if (acc_valid) begin
         rsp_err_q   <= refuse;
         rsp_rdata_q <= (acc_write || !mapped) ? '0 : read_word;
+      end else if (apb_access) begin
+        rsp_rdata_q <= '0;
       end
     end
   end
