@@ -141,7 +141,7 @@ module cmb_lbist_access
       .wdata_o  (launch_wdata)
   );
 
-  // the bridge's status copy is left unread and its diagnostic port unused
+  // the bridge's status copy and diagnostic port are unused, their inputs tied to zero
   cmb_bridge u_bridge (
       .tck_i         (tck_i),
       .trst_ni       (trst_ni),
@@ -163,11 +163,13 @@ module cmb_lbist_access
       .bus_req_o     (bus_req_o),
       .bus_ack_i     (bus_ack_i),
       .bus_rsp_i     (bus_rsp_i),
-      .status_word_i (status_word_i),
+      .status_word_i ('0),
       .diag_word_i   ('0)
   );
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   status_word_i[STATUS_W-1:SNAP_MSB+1] == '0 && status_word_i[SNAP_LSB-1:0] == '0);
   assert property (@(posedge tck_i) disable iff (!trst_ni) snap_req_q && snap_ack_sync |-> $stable(
       eng_hold_q
   ));
