@@ -81,8 +81,9 @@ functional edge until then. This is the same at the ports and keeps the
 free-running clock cheap in long simulations.
 
 At a strobe cell 0 of chain ``c`` takes ``scan_in_i[c]`` and cell ``i``
-takes cell ``i-1``. A chain shorter than ``L`` shifts its own cells only, so
-its scan output carries a bit ``n[c]`` strobes after it was shifted in.
+takes cell ``i-1``. A bit shifted into chain ``c`` at strobe ``j`` is
+sampled at its scan output at strobe ``j + n[c]``, so the unload of a chain
+shorter than ``L`` ends with the first ``L - n[c]`` bits of the next load.
 
 Capture function
 ~~~~~~~~~~~~~~~~
