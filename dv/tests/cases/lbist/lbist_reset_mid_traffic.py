@@ -23,7 +23,7 @@ def build(t):
     entry = t.entry(seg, patterns=200, div=8, gap=2, seed=0x3A1F_0001)
 
     # rst_ni hits an APB read and a TAP read in flight, during a run; the APB
-    # read is answered after the reset with the reset value
+    # read has no effect and ends with PSLVERR
     for delay in range(3):
         t.note(f"reset_{delay}_cycles_into_the_traffic")
         t.set_qsc_timeout(64)
@@ -31,7 +31,9 @@ def build(t):
         t.wait_port("se", seg, 1, offset=20, limit=3_000)
         launch_read(t, st.RUN_STATUS)
         t.rst_pulse(delay, 40)
+        t.read(st.QSC_TIMEOUT, 0, err=1)
         t.read(st.QSC_TIMEOUT, st.QSC_TIMEOUT_RESET)
+        t.read(st.EVENT, 0)
         t.records = [st.Record() for _ in range(t.nseg)]
         t.qsc_timeout = st.QSC_TIMEOUT_RESET
         wait_not_busy(t)
