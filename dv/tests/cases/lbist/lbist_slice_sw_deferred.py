@@ -61,7 +61,26 @@ def build(t):
     # another segment live does not matter
     t.live(1 << (1 - seg))
     t.sw_run(seg, first)
-    t.tests(3)
-    t.check_test(0, seg, first)
-    t.check_test(1, seg, second)
-    t.check_test(2, seg, first)
+
+    # the flag is taken in the cycle of the acknowledge
+    t.qsc_delay(4)
+    t.live(0)
+    t.live_at_ack(1 << seg, 0)
+    start(t, seg, second)
+    deferred(t, seg, 500)
+    t.live_at_ack(0, 1)
+    start(t, seg, second)
+    deferred(t, seg, 500)
+    t.live_at_ack(0, -1)
+    t.sw_run(seg, second)
+    t.live(1 << seg)
+    t.live_at_ack(0, 0)
+    t.sw_run(seg, first)
+    t.live_at_ack(1 << seg, 1)
+    t.sw_run(seg, second)
+    t.live(0)
+    t.read(st.DEFER_CNT, 1 << 16)
+
+    t.tests(6)
+    for number, entry in enumerate((first, second, first, second, first, second)):
+        t.check_test(number, seg, entry)
