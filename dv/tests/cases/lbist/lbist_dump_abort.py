@@ -52,6 +52,20 @@ def build(t):
     t.write(st.IRQ_EN, 0)
     t.tests(2)
 
+    # an abort in a known cycle of the stall: the stalled cycle stands for
+    # the stopping strobe, so the release starts in the next one
+    length = t.seg_len(seg)
+    made = length * entry.patterns + depth
+    held = lm.strobe_cycles(t.cfg, seg, entry)[made]
+    for wait in (1, 7, 30):
+        t.monitor_clear()
+        start(t, seg, entry)
+        t.wait_port("iso", seg, 1, offset=held + wait - 3, limit=2_000)
+        t.write(st.CTRL, st.ABORT)
+        aborted(t, seg)
+        t.check_release(0, seg, held + wait + 1, strobes=made)
+    t.monitor_clear()
+
     # abort after two slices have been read, stalled again
     start(t, seg, entry)
     t.poll(st.DUMP_INFO, 1 << 31 | 0x7 << 16, 1 << 31 | depth << 16, 2_000)
@@ -65,7 +79,7 @@ def build(t):
     t.idle(20)
     t.write(st.CTRL, st.ABORT)
     aborted(t, seg)
-    t.tests(3)
+    t.tests(1)
 
     # the handshake and the segment are free: a full dump run passes
     start(t, seg, entry)
@@ -81,6 +95,6 @@ def build(t):
     t.read(st.RUN_SIG0, entry.signature)
     t.record(seg, st.PASS, entry.signature, 0)
     t.check_record(seg)
-    t.check_test(3, seg, entry, dump=True)
-    t.tests(4)
+    t.check_test(1, seg, entry, dump=True)
+    t.tests(2)
     t.outputs(err=0, fence=0, ready=1)
