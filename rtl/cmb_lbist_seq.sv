@@ -170,7 +170,6 @@ module cmb_lbist_seq
         end
       end
 
-      default: phase_d = PH_IDLE;
     endcase
   end
 
