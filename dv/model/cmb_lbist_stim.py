@@ -81,6 +81,23 @@ FAULT_KINDS = lm.FAULT_KINDS
 QSC_DELAY, QSC_NEVER = 0, 1
 
 
+# marks of the cover points that only the stimulus knows, in the order of their
+# bits in the testbench
+MARKS = (
+    "post_pass", "post_fail", "post_not_run",
+    "slice_pass", "slice_fail", "slice_not_run", "slice_deferred",
+    "run_pass", "run_fail", "run_not_run", "run_aborted", "run_deferred",
+    "detected_cap_sa0", "detected_cap_sa1", "detected_cap_str", "detected_cap_stf",
+    "detected_scan_sa0", "detected_scan_sa1", "transition_missed_one_pulse",
+    "mask_x_chain", "mask_above_31", "fold",
+    "abort_waiting", "abort_fetching", "abort_isolating", "abort_load", "abort_patterns",
+    "abort_stalled", "abort_past_last",
+    "trst_dump_read",
+)
+OUTCOME_MARK = {PASS: "pass", FAIL: "fail", NOT_RUN: "not_run", ABORTED: "aborted",
+                DEFERRED: "deferred"}
+
+
 def ones(n):
     return (1 << n) - 1
 
@@ -338,6 +355,7 @@ class Test:
             entry = self.rom_entry(seg, index)
         self.poll(RUN_STATUS, RS_DONE, RS_DONE, limit or self.run_limit(seg, entry))
         if outcome in (ABORTED, DEFERRED):
+            self.cover_outcome("run", outcome)
             if check:
                 status = outcome | RS_DONE | seg << 8 | int(from_regs) << 16
                 if not from_regs:
@@ -351,6 +369,8 @@ class Test:
         else:
             outcome, signature = self.expect(seg, entry)
         self.record(seg, outcome, signature, 0 if from_regs else index)
+        self.cover_outcome("run", outcome)
+        self.cover_entry(seg, entry, outcome)
         if check:
             status = outcome | RS_DONE | seg << 8 | int(from_regs) << 16
             care = 0x1F | 0x7 << 8 | 1 << 16
@@ -415,6 +435,9 @@ class Test:
         self.wait_ready(limit)
         for seg, index, outcome, signature in runs:
             self.record(seg, outcome, signature, index)
+            self.cover_outcome("post", outcome)
+            if index < len(self.lists[seg]):
+                self.cover_entry(seg, self.lists[seg][index], outcome)
         if check:
             self.read(POST_RESULT, failed | tested << 8 | 1 << 16, ones(17))
             self.outputs(err=bool(failed), fence=bool(failed), ready=True)
@@ -553,6 +576,36 @@ class Test:
                 self.clear_faults(seg)
         self.note(f"{outcomes[PASS]} PASS and {outcomes[FAIL]} FAIL expected")
         return outcomes
+
+    # cover points that only the stimulus knows
+
+    def mark(self, name):
+        """Record a cover point of the test plan that the case has brought about
+        (one of MARKS), for example "abort_fetching"."""
+        self.emit("mark", MARKS.index(name))
+
+    def cover_outcome(self, origin, outcome):
+        """origin is "post", "slice" or "run"."""
+        name = f"{origin}_{OUTCOME_MARK.get(outcome, '')}"
+        if name in MARKS:
+            self.mark(name)
+
+    def cover_entry(self, seg, entry, outcome):
+        """Marks of the entry's mask and of the faults it detected or missed."""
+        if not entry.legal() or outcome not in (PASS, FAIL):
+            return
+        if entry.mask & self.x_chain(seg):
+            self.mark("mask_x_chain")
+        if self.nc > 32 and entry.mask >> 32 & ones(self.nc - 32):
+            self.mark("mask_above_31")
+        if any(not entry.mask >> c & 1 for c in range(self.cfg.misr_w, self.nc)):
+            self.mark("fold")
+        faults = self.faults[seg]
+        if outcome == FAIL and len(faults) == 1:
+            self.mark("detected_" + faults[0].kind)
+        if outcome == PASS and not entry.loc and any(
+                f.kind in ("cap_str", "cap_stf") for f in faults):
+            self.mark("transition_missed_one_pulse")
 
     # group bookkeeping
 

@@ -82,9 +82,14 @@ module tb_lbist_top;
   logic eng_fence;
   logic irq;
 
-  cmb_lbist_top #(
-      .CFG(CFG)
-  ) dut (
+  // The netlist is the default configuration and has no parameters.
+`ifdef LBIST_NETLIST
+  `define LBIST_DUT cmb_lbist_top
+`else
+  `define LBIST_DUT cmb_lbist_top #(.CFG(CFG))
+`endif
+
+  `LBIST_DUT dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .tck_i(tck),
@@ -371,6 +376,16 @@ module tb_lbist_top;
     bit strobe;
     bit capture;
     if (rst_n !== 1'b1) begin
+      if (rst_n_q && armed) begin
+        if (logic_ready !== 1'b1 && !in_test) seen_reset_step[0] = 1'b1;
+        if (in_test) begin
+          if (cycle - cur.iso_rise < 5) seen_reset_step[1] = 1'b1;
+          else if (cur.rst_fall >= 0) seen_reset_step[5] = 1'b1;
+          else if (cur.se_rise >= 0 && !cur.se_q) seen_reset_step[3] = 1'b1;
+          else if (cur.groups == 0) seen_reset_step[2] = 1'b1;
+          else seen_reset_step[4] = 1'b1;
+        end
+      end
       in_test = 1'b0;
       rst_n_q <= 1'b0;
       ack_q <= 1'b0;
@@ -435,6 +450,7 @@ module tb_lbist_top;
           cur.done = 1'b1;
           if (cur.group_size != 0) close_group();
           recs.push_back(cur);
+          cover_test(cur);
           in_test = 1'b0;
           if (logic_ready !== 1'b1) post_ref = cycle;
         end else begin
@@ -685,6 +701,102 @@ module tb_lbist_top;
     if (cost > limit) fail($sformatf("%s: fixed cost %0d cycles, above %0d", name, cost, limit));
   endfunction
 
+  // Facts for the cover points, seen from the ports and the testbench's own
+  // state. Each flag stays set once seen; marks are set by the stimulus.
+  localparam int unsigned NUM_MARKS = 64;
+  logic [NUM_MARKS-1:0] marks;
+  bit tap_scanning;
+  logic [3:0][1:0] seen_div_caps;
+  logic [1:0] seen_gap;
+  bit seen_one_cell;
+  logic [3:0] seen_stall;
+  bit seen_window_held;
+  bit seen_grant_used;
+  bit seen_given_back;
+  bit seen_timeout;
+  bit seen_late_release;
+  bit seen_ack_at_expiry;
+  bit seen_defer_eight;
+  bit seen_defer_sixteen;
+  bit seen_err_clear_raise;
+  logic [5:0] seen_reset_step;
+  logic [1:0] seen_trst_tck;
+
+  logic [NSEG-1:0] live_at_ack;
+  bit window_tested;
+  bit window_fetched;
+  int unsigned unused_in_row;
+  bit err_clear_q;
+
+  function automatic int unsigned div_index(int div);
+    return div == 1 ? 0 : div == 2 ? 1 : div == 4 ? 2 : 3;
+  endfunction
+
+  // shape of a test that ended normally, taken back from its own strobes
+  function automatic void cover_test(test_rec_t r);
+    int caps;
+    int gap;
+    int div;
+    if (r.groups == 0 || r.launch_min == 0 || r.settle_min == 0) return;
+    caps = r.group_min;
+    gap = r.settle_min - 1;
+    div = r.launch_min - gap - caps + 1;
+    if (!(div inside {1, 2, 4, 8}) || !(caps inside {1, 2})) return;
+    seen_div_caps[div_index(div)][caps-1] = 1'b1;
+    if (gap == 1) seen_gap[0] = 1'b1;
+    if (gap == 7) seen_gap[1] = 1'b1;
+    if (CFG.seg_len[r.seg] == 1) seen_one_cell = 1'b1;
+    if (r.gap_max > div) seen_stall[div_index(div)] = 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && armed) begin
+      if (qsc_ack === 1'b1 && !ack_q) begin
+        live_at_ack = seg_live;
+        window_tested = 1'b0;
+        window_fetched = 1'b0;
+        if (win_req >= 0 && u_jobs.timeout_expect != 0) begin
+          if (cycle - win_req > longint'(u_jobs.timeout_expect)) seen_timeout = 1'b1;
+        end
+      end
+      if (qsc_req === 1'b1 && qsc_ack === 1'b1 && rom_req.valid === 1'b1) window_fetched = 1'b1;
+      if (qsc_req === 1'b1 && qsc_ack === 1'b1 && seg_iso != '0 && !window_tested) begin
+        window_tested = 1'b1;
+        seen_grant_used = 1'b1;
+        if (win_ack - win_req == longint'(u_jobs.timeout_expect)) seen_ack_at_expiry = 1'b1;
+      end
+      if (qsc_req === 1'b1 && qsc_ack !== 1'b1 && win_req >= 0 && u_jobs.timeout_expect != 0 &&
+          cycle - win_req >= longint'(u_jobs.timeout_expect)) begin
+        seen_timeout = 1'b1;
+      end
+      if (qsc_req !== 1'b1 && req_q && win_ack >= 0) begin
+        if (cycle == win_ack + 1 && !window_tested) begin
+          if (live_at_ack != '0) seen_given_back = 1'b1;
+          if (win_ack - win_req > longint'(u_jobs.timeout_expect) &&
+              u_jobs.timeout_expect != 0) begin
+            seen_late_release = 1'b1;
+          end
+        end
+        if (window_tested && recs.size() != 0 && recs[recs.size()-1].iso_fall < cycle - 1) begin
+          seen_window_held = 1'b1;
+        end
+        if (!window_tested && !window_fetched) unused_in_row++;
+        else unused_in_row = 0;
+        if (unused_in_row >= 8) seen_defer_eight = 1'b1;
+        if (unused_in_row >= 16) seen_defer_sixteen = 1'b1;
+      end
+
+      // a clear of ERR whose acting cycle also raised the error again
+      if (err_clear_q && lbist_err === 1'b1) seen_err_clear_raise = 1'b1;
+      err_clear_q = psel === 1'b1 && penable === 1'b1 && pready !== 1'b1 && pwrite === 1'b1 &&
+          paddr == 12'h024 && pwdata[0] === 1'b1 && pstrb == 4'hF;
+    end
+  end
+
+  always @(negedge trst_n) begin
+    if (tap_scanning) seen_trst_tck[tck === 1'b1] = 1'b1;
+  end
+
   // commands
   int fd;
   logic [255:0] arg[NARGS];
@@ -763,7 +875,9 @@ module tb_lbist_top;
   endtask
 
   task automatic scan_dr(int len, logic [255:0] din, output logic [255:0] dout);
+    tap_scanning = 1'b1;
     u_tap.scan_dr(len, din, dout);
+    tap_scanning = 1'b0;
   endtask
 
   // port levels for waits, by code
@@ -1031,6 +1145,7 @@ module tb_lbist_top;
             end
           end
         end
+        "mark": if (read_args(1)) marks[int'(arg[0])] = 1'b1;
         "xwatch":
         if (read_args(2)) begin
           x_seg  = int'(arg[0]);
@@ -1147,6 +1262,28 @@ module tb_lbist_top;
     ack_ref = -1;
     release_at = -1;
     x_seg = -1;
+    marks = '0;
+    tap_scanning = 1'b0;
+    seen_div_caps = '0;
+    seen_gap = '0;
+    seen_one_cell = 1'b0;
+    seen_stall = '0;
+    seen_window_held = 1'b0;
+    seen_grant_used = 1'b0;
+    seen_given_back = 1'b0;
+    seen_timeout = 1'b0;
+    seen_late_release = 1'b0;
+    seen_ack_at_expiry = 1'b0;
+    seen_defer_eight = 1'b0;
+    seen_defer_sixteen = 1'b0;
+    seen_err_clear_raise = 1'b0;
+    seen_reset_step = '0;
+    seen_trst_tck = '0;
+    live_at_ack = '0;
+    window_tested = 1'b0;
+    window_fetched = 1'b0;
+    unused_in_row = 0;
+    err_clear_q = 1'b0;
     ready_at = -1;
     err_at = -1;
     fence_at = -1;

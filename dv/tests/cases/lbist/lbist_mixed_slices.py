@@ -46,6 +46,8 @@ def build(t):
             t.wait_tests(number + 1, 20_000)
             outcome, signature = t.expect(seg, entry)
             t.record(seg, outcome, signature, index)
+            t.cover_outcome("slice", outcome)
+            t.cover_entry(seg, entry, outcome)
             next_index[seg] = st.lm.next_entry(t.cfg, lists[seg], index, outcome)
             rec = t.records[seg]
             value = outcome | next_index[seg] << 8 | rec.fail_cnt << 16
