@@ -301,6 +301,33 @@ module tb_lbist_top;
   assert property (p_test_in_window)
   else fail($sformatf("segment %b isolated after POST outside a granted window", seg_iso));
 
+  // Facts for the cover points, seen from the ports and the testbench's own
+  // state. Each flag stays set once seen; marks are set by the stimulus.
+  localparam int unsigned NUM_MARKS = 64;
+  logic [NUM_MARKS-1:0] marks;
+  bit tap_scanning;
+  logic [3:0][1:0] seen_div_caps;
+  logic [1:0] seen_gap;
+  bit seen_one_cell;
+  logic [3:0] seen_stall;
+  bit seen_window_held;
+  bit seen_grant_used;
+  bit seen_given_back;
+  bit seen_timeout;
+  bit seen_late_release;
+  bit seen_ack_at_expiry;
+  bit seen_defer_eight;
+  bit seen_defer_sixteen;
+  bit seen_err_clear_raise;
+  logic [5:0] seen_reset_step;
+  logic [1:0] seen_trst_tck;
+
+  logic [NSEG-1:0] live_at_ack;
+  bit window_tested;
+  bit window_fetched;
+  int unsigned unused_in_row;
+  bit err_clear_q;
+
   // One record per test, from the rise of seg_iso_o to its fall, in cycles at the
   // falling edge. ref_at is the origin of the fixed cost.
   typedef struct {
@@ -700,33 +727,6 @@ module tb_lbist_top;
     if (recs[number].ref_at < 0) fail($sformatf("%s: no origin for the fixed cost", name));
     if (cost > limit) fail($sformatf("%s: fixed cost %0d cycles, above %0d", name, cost, limit));
   endfunction
-
-  // Facts for the cover points, seen from the ports and the testbench's own
-  // state. Each flag stays set once seen; marks are set by the stimulus.
-  localparam int unsigned NUM_MARKS = 64;
-  logic [NUM_MARKS-1:0] marks;
-  bit tap_scanning;
-  logic [3:0][1:0] seen_div_caps;
-  logic [1:0] seen_gap;
-  bit seen_one_cell;
-  logic [3:0] seen_stall;
-  bit seen_window_held;
-  bit seen_grant_used;
-  bit seen_given_back;
-  bit seen_timeout;
-  bit seen_late_release;
-  bit seen_ack_at_expiry;
-  bit seen_defer_eight;
-  bit seen_defer_sixteen;
-  bit seen_err_clear_raise;
-  logic [5:0] seen_reset_step;
-  logic [1:0] seen_trst_tck;
-
-  logic [NSEG-1:0] live_at_ack;
-  bit window_tested;
-  bit window_fetched;
-  int unsigned unused_in_row;
-  bit err_clear_q;
 
   function automatic int unsigned div_index(int div);
     return div == 1 ? 0 : div == 2 ? 1 : div == 4 ? 2 : 3;
