@@ -8,3 +8,4 @@ dv/models/cmb_lbist_jobsched_model.sv
 dv/models/cmb_lbist_seg_model.sv
 dv/tb/tb_lbist_top.sv
 dv/tb/cmb_lbist_cover.sv
+dv/tb/cmb_lbist_props.sv
