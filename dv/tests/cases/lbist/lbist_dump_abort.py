@@ -64,6 +64,7 @@ def build(t):
         t.write(st.CTRL, st.ABORT)
         aborted(t, seg)
         t.check_release(0, seg, held + wait + 1, strobes=made)
+        t.mark("abort_stalled")
     t.monitor_clear()
 
     # abort after two slices have been read, stalled again

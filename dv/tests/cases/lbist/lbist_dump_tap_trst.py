@@ -46,6 +46,7 @@ def build(t):
         t.tck_idle(4)
 
     t.sw_finish(seg, entry)
+    t.mark("trst_dump_read")
     t.read(st.DUMP_INFO, 0, 1 << 31 | 0x7 << 16)
     t.check_test(0, seg, entry, dump=True)
     t.tests(1)

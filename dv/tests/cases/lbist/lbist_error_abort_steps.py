@@ -40,6 +40,7 @@ def build(t):
     t.wait_port("req", 1, 1, offset=5, limit=500)
     t.write(st.CTRL, st.ABORT)
     t.sw_finish(seg, entry, outcome=st.ABORTED, limit=10)
+    t.mark("abort_waiting")
     t.wait_port("req", 0, 0, limit=100)
     t.qsc_window(req_to_ack=30, ack_to_fall=1)
 
@@ -62,6 +63,7 @@ def build(t):
     t.wait_port("ack", limit=500)
     t.write(st.CTRL, st.ABORT)
     t.sw_finish(seg, index=0, outcome=st.ABORTED, limit=200)
+    t.mark("abort_fetching")
     t.idle(20)
     t.read(st.STATUS, 0, st.ST_WINDOW | st.ST_RUN_BUSY | st.ST_TEST_BUSY)
     t.rom_latency(1, 1)
@@ -76,6 +78,12 @@ def build(t):
         t.sw_finish(seg, entry, outcome=st.ABORTED, limit=500)
         e, strobes = stop_after(t, seg, entry, cycle)
         t.check_release(tests, seg, e, strobes=strobes)
+        if cycle < 5:
+            t.mark("abort_isolating")
+        elif cycle < lm.test_cycles(t.cfg, seg, entry)["B"][0]:
+            t.mark("abort_load")
+        else:
+            t.mark("abort_patterns")
         t.record(seg, st.ABORTED, 0, 0)
         t.check_record(seg)
         t.read(st.SEG_SIG0(seg), entry.signature)
@@ -93,6 +101,7 @@ def build(t):
         abort_at(t, seg, entry, cycle)
         t.sw_finish(seg, entry)
         t.check_test(tests, seg, entry)
+        t.mark("abort_past_last")
         t.read(st.EVENT, st.EV_RUN_DONE, 0xFF)
         t.write(st.EVENT, 0xFF)
         tests += 1

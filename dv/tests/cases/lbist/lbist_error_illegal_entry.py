@@ -51,6 +51,7 @@ def build(t):
     t.poll(st.EVENT, st.EV_FAIL, st.EV_FAIL, 2_000)
     t.record(seg, st.NOT_RUN, 0, 0)
     t.check_record(seg)
+    t.cover_outcome("slice", st.NOT_RUN)
     t.outputs(err=1, fence=1)
     t.write(st.ERR, 0x3)
     t.write(st.EVENT, 0xFF)

@@ -17,15 +17,17 @@ def build(t):
     dump = t.entry(seg, patterns=1, div=1, dump=True, seed=0x4E5E_7005)
     cycles = lm.test_cycles(t.cfg, seg, entry)
 
-    # rst_ni while isolating, in the load, in a capture, in the unload, in the
+    # rst_ni while isolating, in the load, before a capture, in the unload, in the
     # segment's reset after the test and while a dump unload is stalled; the
-    # testbench checks every segment output at its reset value while it is low
-    points = [1, 4, cycles["A"] + 3, cycles["B"][1] + entry.gap, cycles["B"][2] + 12,
+    # testbench checks every segment output at its reset value while it is low.
+    # POST spends one cycle on the strap and drops rst_ni in the middle of the
+    # next, so the wait ends two cycles ahead of the point.
+    points = [2, 4, cycles["A"] + 3, cycles["B"][1] + 1, cycles["B"][2] + 12,
               cycles["reset_fall"] + 1, cycles["iso_fall"] - 1]
     for point in points:
         t.note(f"reset_in_cycle_I+{point}")
         t.sw_start(seg, entry)
-        t.wait_port("iso", seg, 1, offset=point, limit=3_000)
+        t.wait_port("iso", seg, 1, offset=point - 2, limit=3_000)
         t.post()
         t.read(st.RUN_STATUS, 0)
         t.read(st.RUN_SIG0, 0)
@@ -41,6 +43,12 @@ def build(t):
     t.strap(1)
     t.reset()
     t.wait_port("iso", 1, 1, offset=6, limit=3_000)
+    t.post()
+
+    # and while POST fetches its first entry
+    t.strap(1)
+    t.reset()
+    t.idle(2)
     t.post()
 
     # and in a slice

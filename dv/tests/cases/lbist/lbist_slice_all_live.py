@@ -17,6 +17,7 @@ def build(t):
     t.write(st.SLICE_PERIOD, 60)
     t.poll(st.DEFER_CNT, 0xFFFF, 7, 5_000)
     t.qsc_window(ack_to_fall=1)
+    t.cover_outcome("slice", st.DEFERRED)
     t.read(st.EVENT, 0, st.EV_DEFER)
     t.write(st.IRQ_EN, st.EV_DEFER)
     t.outputs(irq=0)

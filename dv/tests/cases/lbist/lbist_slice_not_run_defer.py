@@ -23,6 +23,7 @@ def build(t):
     t.rom_error(1, 0, 2, False)
     t.record(1, st.NOT_RUN, 0, 0)
     t.check_record(1)
+    t.cover_outcome("slice", st.NOT_RUN)
 
     # the NOT_RUN ended the run of deferrals, so eight more are needed
     t.poll(st.DEFER_CNT, 0xFFFF, 12, 5_000)
