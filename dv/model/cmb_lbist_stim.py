@@ -433,6 +433,7 @@ class Test:
             limit = 2000 + sum(self.test_cycles(seg, self.lists[seg][index]) + 64
                                for seg, index, outcome, _ in runs if outcome != NOT_RUN)
         self.wait_ready(limit)
+        self.emit("segrst")
         for seg, index, outcome, signature in runs:
             self.record(seg, outcome, signature, index)
             self.cover_outcome("post", outcome)

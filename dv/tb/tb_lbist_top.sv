@@ -1028,6 +1028,8 @@ module tb_lbist_top;
         // waits
         "idle": if (read_args(1)) repeat (int'(arg[0])) @(posedge clk);
         "ready": if (read_args(1)) wait_ready(longint'(arg[0]));
+        "segrst":
+        if (seg_rst_n !== '1) fail($sformatf("seg_rst_no %b with logic_ready_o high", seg_rst_n));
         "outs":
         if (read_args(2)) begin
           check_value(256'({irq, logic_ready, eng_fence, lbist_err}), arg[0], arg[1],
