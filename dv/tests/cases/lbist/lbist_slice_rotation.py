@@ -39,6 +39,7 @@ def build(t):
     for seg in range(t.nseg):
         t.check_record(seg)
         t.read(st.SEG_STATUS(seg), 0, 0xF00)
+    t.cover_outcome("slice", st.PASS)
     t.read(st.EVENT, st.EV_SLICE_DONE, 0xFF)
     t.read(st.DEFER_CNT, 0)
     t.read(st.STATUS, st.ST_LOGIC_READY, 0x8FF)

@@ -15,6 +15,7 @@ def deferred(t, seg, limit):
     t.poll(st.RUN_STATUS, st.RS_DONE, st.RS_DONE, limit)
     t.read(st.RUN_STATUS, st.DEFERRED | st.RS_DONE | seg << 8 | 1 << 16)
     t.read(st.RUN_SIG0, 0)
+    t.cover_outcome("run", st.DEFERRED)
 
 
 def build(t):
