@@ -163,7 +163,7 @@ module cmb_lbist_sched
   assign sw_waiting = sw_pending_q || (waiting && job_sw);
   assign sw_abort = regs_i.abort && sw_waiting;
   assign sw_armed = sw_waiting && regs_i.qsc_timeout != '0 && sw_age_q >= regs_i.qsc_timeout;
-  assign sw_expire = sw_armed && !ack_seen;
+  assign sw_expire = sw_armed && !(ack_seen && job_sw);
   assign job_armed = waiting && expire_armed && !(job_sw && (regs_i.abort || sw_armed));
   assign job_timeout = job_armed && !qsc_ack_i;
 
@@ -202,21 +202,23 @@ module cmb_lbist_sched
     sw_result.from_regs  = sw_pending_q ? sw_from_regs_q : job_from_regs_q;
   end
 
-  // one result a cycle; a software result that meets another waits one cycle. The choice
-  // is made from registers only, so the acknowledge reaches no more than the valid bits.
+  // one result a cycle; a software result that meets another waits one cycle. The segment
+  // fields are chosen from registers, so the acknowledge reaches only the valid, origin and
+  // outcome. They matter for software runs alone, because a deferred slice leaves no record.
   always_comb begin
     if (ctrl_result_i.valid) begin
       result_o = ctrl_result_i;
     end else if (held_result_q.valid) begin
       result_o = held_result_q;
-    end else if (job_armed) begin
-      result_o = job_result;
     end else begin
-      result_o = sw_result;
+      result_o = sw_waiting ? sw_result : job_result;
+      result_o.valid = job_timeout || sw_result.valid;
+      result_o.origin = job_timeout ? job_origin_q : ORIGIN_SW;
+      result_o.outcome = (job_timeout || !sw_abort) ? OUT_DEFERRED : OUT_ABORTED;
     end
   end
 
-  assign sw_blocked = ctrl_result_i.valid || held_result_q.valid || job_armed;
+  assign sw_blocked = ctrl_result_i.valid || held_result_q.valid || job_timeout;
 
   assign held_free  = !held_result_q.valid || !ctrl_result_i.valid;
 
@@ -491,7 +493,8 @@ module cmb_lbist_sched
   assert property (run_req_o.valid |-> !ctrl_busy_i);
 
   a_no_result_lost :
-  assert property (!(held_result_q.valid && ctrl_result_i.valid && sw_result.valid));
+  assert property (!(held_result_q.valid && ctrl_result_i.valid && sw_result.valid) &&
+                   !(sw_result.valid && sw_blocked && ack_seen && window_unused));
 
   a_no_memory_window :
   assert property (qsc_window == '0 && qsc_streams_out == '0 && !qsc_tables_out);
