@@ -70,7 +70,7 @@ set system_out_max [expr {0.50 * $clk_period}]
 set system_out_min 0
 
 set system_inputs [get_ports -quiet {
-  rst_ni post_en_i post_budget_i*
+  rst_ni post_en_i post_budget_i* lbist_post_en_i
   psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*
   fuse_ack_i fuse_data_i* fuse_err_i
   qsc_ack_i stream_live_i* ecc_ce_i* ecc_ue_i*
@@ -122,9 +122,11 @@ set segment_outputs [get_ports -quiet {
 }]
 set_port_budget output $segment_outputs $segment_out_max $segment_out_min
 
-# A scan-out bit leaves the last cell of its chain at the shift edge and
-# crosses the segment to the block, where it goes straight into the scan-out
-# register through the segment select, so the engine gets 60% of the cycle.
+# A scan-out bit leaves the last cell of its chain on the segment's gated
+# clock, which the clock gate and the segment's own tree delay beyond the
+# block's clock, and then crosses the segment to the block. Here it passes only
+# the segment select before the scan-out register, so the engine gets 60% of
+# the cycle.
 set scan_in_max [expr {0.60 * $clk_period}]
 set scan_in_min [expr {0.05 * $clk_period}]
 set_port_budget input [get_ports -quiet scan_out_i*] $scan_in_max $scan_in_min

@@ -7,7 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
-CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+)$")
+CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+|none)$")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)$")
 PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
 DELAY_LINE = re.compile(
@@ -32,7 +32,8 @@ def corner_figures(path):
     figures = {}
     for line in read(path):
         if match := CORNER_LINE.match(line):
-            figures[match[1]] = (float(match[2]), float(match[3]), float(match[4]))
+            ports = None if match[4] == "none" else float(match[4])
+            figures[match[1]] = (float(match[2]), float(match[3]), ports)
         elif match := UNROUTED_LINE.match(line):
             figures["unrouted nets"] = int(match[1])
         else:
@@ -163,7 +164,8 @@ def main():
     print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}{'port paths':>12}"
           f"{'unrouted':>10}{'DRC':>6}{'cells':>8}{'area um2':>10}")
     for design, corner, setup, hold, ports, unrouted, drc, cells, area in rows:
-        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>9.1f} ps"
+        ports = "none" if ports is None else f"{ports:.1f} ps"
+        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>12}"
               f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
     for failure in failures:
         print(f"FAIL {failure}")
