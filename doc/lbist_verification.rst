@@ -32,6 +32,7 @@ X chain.
    ``xb_i``         in  1        ``seg_xb_o[s]``
    ``iso_i``        in  1        ``seg_iso_o[s]``
    ``rst_ni``       in  1        ``seg_rst_no[s]``
+   ``eng_rst_ni``   in  1        the block's own ``rst_ni``, high when left open
    ``scan_in_i``    in  ``NC``   ``scan_in_o``
    ``scan_out_o``   out ``NC``   last cell of each chain, to ``scan_out_i[s]``
    ``func_out_o``   out 4        functional outputs behind the clamp
@@ -126,19 +127,21 @@ model checks the controller's sequence at every edge of ``clk_i`` and raises
    ================ =====================================================================
    flag             raised when
    ================ =====================================================================
-   ``clamp_error``  ``iso_i`` is low while ``test_i`` is high
-   ``reset_error``  ``iso_i`` falls while a cell holds test state and ``rst_ni`` is high. A
-                    cell holds test state from the first strobe or capture pulse of a test
-                    until ``rst_ni`` is low
+   ``clamp_error``  ``iso_i`` is low while ``test_i`` is high, or while ``rst_ni`` is low
+                    in the reset that follows a test
+   ``reset_error``  ``iso_i`` falls while a cell holds test state, which is the case from
+                    the first strobe or capture pulse of a test until ``rst_ni`` is low
    ``gate_error``   ``clk_en_i`` or ``se_i`` is high while ``test_i`` is low, or
                     ``clk_en_i`` is unknown while ``test_i`` is high
    ================ =====================================================================
 
-A reset of the block drops isolation, test mode and the segment reset in
-the same cycle, and the cells clear at that edge, so the model accepts it.
-For the same reason the model cannot tell a reset of the block from
-isolation falling early in the reset after a test. The testbench's timeline
-check, which expects ``seg_iso_o`` to fall at ``E+R+3``, covers that case.
+The reset after a test lasts from the first edge with ``rst_ni`` low after
+a strobe or capture pulse until ``rst_ni`` rises. A reset of the block drops
+isolation, test mode and the segment reset in the same cycle, which the
+specification allows. While ``eng_rst_ni`` is low the cells clear, the
+checks stand down and the model forgets the test state it was tracking, so
+the testbench connects the block's reset to it.
+
 The model also counts the strobes (``strobes``) and capture pulses
 (``captures``) since ``test_i`` last rose, and the tests seen (``tests``).
 ``clear_flags()`` clears the three flags.

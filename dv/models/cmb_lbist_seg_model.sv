@@ -11,6 +11,7 @@ module cmb_lbist_seg_model #(
     input  logic          xb_i,
     input  logic          iso_i,
     input  logic          rst_ni,
+    input  logic          eng_rst_ni = 1'b1,
     input  logic [NC-1:0] scan_in_i,
     output logic [NC-1:0] scan_out_o,
     output logic [   3:0] func_out_o
@@ -121,7 +122,7 @@ module cmb_lbist_seg_model #(
   end
 
   // cells
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni or negedge eng_rst_ni) begin
     chain_t base[NC];
     chain_t next[NC];
     chain_t inputs[NC];
@@ -130,7 +131,7 @@ module cmb_lbist_seg_model #(
     chain_t down;
     logic edge_bit;
 
-    if (!rst_ni) begin
+    if (!rst_ni || !eng_rst_ni) begin
       for (int c = 0; c < num_chains; c++) cells[c] <= '0;
       stale <= 1'b0;
       last_capture <= 1'b0;
@@ -198,6 +199,7 @@ module cmb_lbist_seg_model #(
   bit test_q = 1'b0;
   bit iso_q = 1'b0;
   bit dirty = 1'b0;
+  bit test_reset = 1'b0;
 
   function automatic void report(string what);
     error_count++;
@@ -206,41 +208,48 @@ module cmb_lbist_seg_model #(
 
   always @(posedge clk_i) begin
     bit pulse;
+    bit in_test_reset;
 
     pulse = test_i === 1'b1 && gate_enable === 1'b1;
+    in_test_reset = rst_ni === 1'b0 && (dirty || test_reset);
 
     if (test_i === 1'b1 && !test_q) begin
       tests++;
       strobes = 0;
       captures = 0;
     end
-    if (pulse && rst_ni === 1'b1) begin
+    if (pulse && rst_ni === 1'b1 && eng_rst_ni !== 1'b0) begin
       if (se_i === 1'b1) strobes++;
       else captures++;
     end
 
-    if (test_i === 1'b0 && (clk_en_i === 1'b1 || se_i === 1'b1)) begin
-      gate_error = 1'b1;
-      report("has its clock enable or scan enable high out of test mode");
-    end
-    if (test_i === 1'b1 && $isunknown(clk_en_i)) begin
-      gate_error = 1'b1;
-      report("has an unknown clock enable in test mode");
-    end
-    if (iso_i !== 1'b1 && test_i === 1'b1) begin
-      clamp_error = 1'b1;
-      report("is in test mode with isolation low");
-    end
+    // a reset of the engine drops isolation with the segment reset, which the checks accept
+    if (eng_rst_ni === 1'b0) begin
+      dirty = 1'b0;
+      test_reset = 1'b0;
+    end else begin
+      if (test_i === 1'b0 && (clk_en_i === 1'b1 || se_i === 1'b1)) begin
+        gate_error = 1'b1;
+        report("has its clock enable or scan enable high out of test mode");
+      end
+      if (test_i === 1'b1 && $isunknown(clk_en_i)) begin
+        gate_error = 1'b1;
+        report("has an unknown clock enable in test mode");
+      end
+      if (iso_i !== 1'b1 && (test_i === 1'b1 || in_test_reset)) begin
+        clamp_error = 1'b1;
+        report(test_i === 1'b1 ? "is in test mode with isolation low" :
+                                 "is in its reset after a test with isolation low");
+      end
+      if (iso_q && iso_i === 1'b0 && dirty) begin
+        reset_error = 1'b1;
+        report("leaves isolation with test state in its cells");
+      end
 
-    // a reset of the block drops isolation together with the segment reset, which clears
-    // the cells at that edge, so only a fall with the segment out of reset is an error
-    if (iso_q && iso_i === 1'b0 && dirty && rst_ni !== 1'b0) begin
-      reset_error = 1'b1;
-      report("leaves isolation with test state in its cells");
+      if (rst_ni === 1'b0) dirty = 1'b0;
+      else if (pulse) dirty = 1'b1;
+      test_reset = in_test_reset;
     end
-
-    if (rst_ni === 1'b0) dirty = 1'b0;
-    else if (pulse) dirty = 1'b1;
     test_q = test_i === 1'b1;
     iso_q = iso_i === 1'b1;
   end
