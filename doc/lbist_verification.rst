@@ -227,65 +227,69 @@ test in ``dv/jtag``.
 
 .. table::
 
-   ============================== ======================================================== =======
-   test                           what it checks                                           config
-   ============================== ======================================================== =======
-   ``lbist_smoke``                one software run from the entry registers                small
-   ``lbist_post_pass``            POST on a fault-free engine passes every segment,        small
-                                  ``POST_RESULT``, records, ``logic_ready_o``
-   ``lbist_post_pass_mixed``      the same over segments of unequal length                 mixed
-   ``lbist_post_fault``           a fault in each segment in turn fails exactly that       small
-                                  segment, with ``lbist_err_o`` and ``eng_fence_o``
-   ``lbist_post_full``            POST at full chain length, and a fault in the longest    default
-                                  segment failing that segment only
-   ``lbist_post_random``          POSTs over random lists with a random fault              mixed
-   ``lbist_period``               pattern period for ``D`` of 1, 2, 4 and 8 and both       small
-                                  capture modes, strobes between captures, captures
-   ``lbist_fixed_cost``           fixed cost in POST with back-to-back tests and in        default
-                                  slices
-   ``lbist_fixed_cost_short``     fixed cost at one pattern, ``D`` and ``G`` of 1, on      mixed
-                                  chains of 1 to 64 cells
-   ``lbist_random``               random entries with and without one fault of a random    small
-                                  kind and place, signature and verdict
-   ``lbist_random_mixed``         the same with 40 chains over a 32-bit MISR               mixed
-   ``lbist_random_start``         runs from a random start state of the block              small
-   ``lbist_mixed_slices``         slices over segments of 9, 1, 23 and 64 cells with       mixed
-                                  functional state before each slice
-   ``lbist_slice_rotation``       rotation over enabled segments and their lists           mixed
-   ``lbist_slice_live_skip``      a live segment is passed over                            mixed
-   ``lbist_slice_all_live``       every enabled segment live, ``DEFER_CNT`` and            small
-                                  ``EVENT.DEFER`` after eight in a row
-   ``lbist_slice_live_at_ack``    a live flag changing around the acknowledge              small
-   ``lbist_slice_timeout``        quiesce time-out and a late acknowledge                  small
-   ``lbist_slice_sw_deferred``    software runs against no acknowledge and against a live  small
-                                  segment end DEFERRED with the record untouched
-   ``lbist_slice_sw_priority``    a software run served before a due slice, ``SEG_EN``     mixed
-                                  taken at the acknowledge
-   ``lbist_slice_not_run_defer``  a NOT_RUN slice ends a run of deferrals                  small
-   ``lbist_dump_no_reads``        a dump run that nobody reads holds its window            small
-   ``lbist_dump_slow_reads``      slow reads at every ``D``                                small
-   ``lbist_dump_abort``           aborts while stalled                                     small
-   ``lbist_dump_wide``            chains 32 to 39 in ``DUMP1``                             mixed
-   ``lbist_dump_long_chain``      every index of a 1024-cell chain                         default
-   ``lbist_dump_tap_trst``        TRST at every TCK phase of a dump read through the TAP   small
-   ``lbist_error_rom_word``       a ROM error on each word, in runs, slices and POST       small
-   ``lbist_error_illegal_entry``  each kind of illegal entry and an empty list             small
-   ``lbist_error_raise_again``    FAIL with the errors cleared, and a clear in the         small
-                                  deciding cycle
-   ``lbist_error_abort_steps``    an abort at each step of a test                          small
-   ``lbist_error_abort_sweep``    an abort moved one cycle at a time from the acknowledge  small
-                                  into the load
-   ``lbist_error_refused``        refused starts and writes over APB and the TAP           small
-   ``lbist_error_starts_meet``    APB and TAP starts that meet                             small
-   ``lbist_reset_mid_test``       ``rst_ni`` at each step of a test                        small
-   ``lbist_reset_trst_mid_test``  TRST at each step of a test, the run carries on          small
-   ``lbist_reset_mid_traffic``    ``rst_ni`` across APB and TAP accesses in flight         small
-   ``lbist_reset_first_access``   an access in the first cycle after each reset            small
-   ``lbist_xstate``               a 4-state run with the X chain masked, no unknown value  small
-                                  on an unmasked scan output or on any output after reset
-   JTAG test                      OpenOCD over ``remote_bitbang`` runs a test through the  small
-                                  TAP and reads the status, the signature and a dump slice
-   ============================== ======================================================== =======
+   ================================= ======================================================== =======
+   test                              what it checks                                           config
+   ================================= ======================================================== =======
+   ``lbist_smoke``                   one software run from the entry registers                small
+   ``lbist_post_pass``               POST on a fault-free engine passes every segment,        small
+                                     ``POST_RESULT``, records, ``logic_ready_o``
+   ``lbist_post_pass_mixed``         the same over segments of unequal length                 mixed
+   ``lbist_post_fault``              a fault in each segment in turn fails exactly that       small
+                                     segment, with ``lbist_err_o`` and ``eng_fence_o``
+   ``lbist_post_full``               POST at full chain length, and a fault in the longest    default
+                                     segment failing that segment only
+   ``lbist_post_random``             POSTs over random lists with a random fault              mixed
+   ``lbist_period``                  pattern period for ``D`` of 1, 2, 4 and 8 and both       small
+                                     capture modes, strobes between captures, captures
+   ``lbist_fixed_cost``              fixed cost in POST with back-to-back tests and in        default
+                                     slices
+   ``lbist_fixed_cost_short``        fixed cost at one pattern, ``D`` and ``G`` of 1, on      mixed
+                                     chains of 1 to 64 cells
+   ``lbist_random``                  random entries with and without one fault of a random    small
+                                     kind and place, signature and verdict
+   ``lbist_random_mixed``            the same with 40 chains over a 32-bit MISR               mixed
+   ``lbist_random_start``            runs from a random start state of the block              small
+   ``lbist_mixed_slices``            slices over segments of 9, 1, 23 and 64 cells with       mixed
+                                     functional state before each slice
+   ``lbist_slice_rotation``          rotation over enabled segments and their lists           mixed
+   ``lbist_slice_live_skip``         a live segment is passed over                            mixed
+   ``lbist_slice_all_live``          every enabled segment live, ``DEFER_CNT`` and            small
+                                     ``EVENT.DEFER`` after eight in a row
+   ``lbist_slice_live_at_ack``       a live flag changing around the acknowledge              small
+   ``lbist_slice_timeout``           quiesce time-out and a late acknowledge                  small
+   ``lbist_slice_timeout_edge``      an acknowledge around the expiring cycle of the          small
+                                     time-out, and a time-out of zero
+   ``lbist_slice_sw_deferred``       software runs against no acknowledge and against a live  small
+                                     segment end DEFERRED with the record untouched
+   ``lbist_slice_sw_priority``       a software run served before a due slice, ``SEG_EN``     mixed
+                                     taken at the acknowledge
+   ``lbist_slice_not_run_defer``     a NOT_RUN slice ends a run of deferrals                  small
+   ``lbist_dump_no_reads``           a dump run that nobody reads holds its window            small
+   ``lbist_dump_slow_reads``         slow reads at every ``D``                                small
+   ``lbist_dump_abort``              aborts while stalled                                     small
+   ``lbist_dump_wide``               chains 32 to 39 in ``DUMP1``                             mixed
+   ``lbist_dump_long_chain``         every index of a 1024-cell chain                         default
+   ``lbist_dump_tap_trst``           TRST at every TCK phase of a dump read through the TAP   small
+   ``lbist_error_rom_word``          a ROM error on each word, in runs, slices and POST       small
+   ``lbist_error_illegal_entry``     each kind of illegal entry and an empty list             small
+   ``lbist_error_raise_again``       FAIL with the errors cleared, and a clear in the         small
+                                     deciding cycle
+   ``lbist_error_abort_steps``       an abort at each step of a test                          small
+   ``lbist_error_abort_sweep``       an abort moved one cycle at a time from the acknowledge  small
+                                     into the load
+   ``lbist_error_abort_every_cycle`` an abort in every cycle of a test for two dividers and   small
+                                     both capture modes
+   ``lbist_error_refused``           refused starts and writes over APB and the TAP           small
+   ``lbist_error_starts_meet``       APB and TAP starts that meet                             small
+   ``lbist_reset_mid_test``          ``rst_ni`` at each step of a test                        small
+   ``lbist_reset_trst_mid_test``     TRST at each step of a test, the run carries on          small
+   ``lbist_reset_mid_traffic``       ``rst_ni`` across APB and TAP accesses in flight         small
+   ``lbist_reset_first_access``      an access in the first cycle after each reset            small
+   ``lbist_xstate``                  a 4-state run with the X chain masked, no unknown value  small
+                                     on an unmasked scan output or on any output after reset
+   JTAG test                         OpenOCD over ``remote_bitbang`` runs a test through the  small
+                                     TAP and reads the status, the signature and a dump slice
+   ================================= ======================================================== =======
 
 The testbench measures from the ports the period of every pattern, the
 strobes between capture groups, the captures of every test, the fixed cost
