@@ -60,6 +60,14 @@ module cmb_lbist_misr
   end
 
   // scan-out register, sampled at the strobe edge
+  // The select reads a copy padded with zeros to every segment number, so that
+  // no index passes the end of the port and equivalence sees no x.
+  localparam int unsigned SEG_SLOTS = 2 ** SEG_IDX_W;
+
+  logic [SEG_SLOTS-1:0][NC-1:0] scan_out_all;
+
+  assign scan_out_all = (SEG_SLOTS * NC)'(scan_out_i);
+
   logic [NC-1:0] slice_q;
   logic take_q;
   logic push_q;
@@ -68,7 +76,7 @@ module cmb_lbist_misr
 
   always_ff @(posedge clk_i) begin
     if (strobe_unload_i) begin
-      slice_q <= scan_out_i[seg_q];
+      slice_q <= scan_out_all[seg_q];
       index_q <= strobe_index_i;
     end
   end
