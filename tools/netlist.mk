@@ -20,16 +20,31 @@ CELL_MODELS   = $(CELL_DIR)/asap7sc7p5t_AO_RVT_TT_201020.v \
                 $(CELL_DIR)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v \
                 $(CELL_DIR)/empty.v
 NETLIST      ?= $(BUILD)/$(NETLIST_TOP).v
+SYNTH_FLAGS   = $(addprefix --lib ,$(SLOW_LIBS)) \
+                --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+                --sdc $(NETLIST_SDC) --same-polarity --threads 2
+
+# logic BIST at its default configuration
+LBIST_TOP     := cmb_lbist_top
+LBIST_TESTS   ?= lbist_post_full
+LBIST_NETLIST ?= $(BUILD)/$(LBIST_TOP).v
+# The segment select of the scan-out register reads past the end of scan_out_i
+# for select values that never occur, and that read is the only x of the RTL.
+LBIST_X       := dont_care
 
 # equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
 CLOCKS_cmb_top_small := clk_i,tck_i
+CLOCKS_cmb_lbist_top := clk_i,tck_i
+X_cmb_lbist_top      := $(LBIST_X)
 DESIGN_FILES  ?= rtl/$(DESIGN_TOP).f
 DESIGN_CLOCKS ?= $(or $(CLOCKS_$(DESIGN_TOP)),clk_i)
+DESIGN_X      ?= $(or $(X_$(DESIGN_TOP)),free)
 EQUIV_BUILD   ?= $(BUILD)/equiv/$(DESIGN_TOP)
 
 .PHONY: netlist netlist_synth netlist_test netlist_reset netlist_equiv equiv_routed
+.PHONY: lbist_synth lbist_test lbist_reset lbist_equiv
 
-netlist: netlist_equiv netlist_test netlist_reset
+netlist: netlist_equiv netlist_test netlist_reset lbist_equiv lbist_test lbist_reset
 
 netlist_synth: $(BUILD)/$(NETLIST_TOP).v
 
@@ -37,9 +52,7 @@ $(BUILD)/$(NETLIST_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
 	@test -n "$(FLOW_HOME)" || (echo "netlist: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
 	@test -f "$(NETLIST_SDC)" || (echo "netlist: no block SDC in syn/"; exit 1)
 	mkdir -p $(BUILD)
-	$(SYNTH) --top $(NETLIST_TOP) $(addprefix --lib ,$(SLOW_LIBS)) \
-	  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-	  --sdc $(NETLIST_SDC) --same-polarity --threads 2 --stages $(BUILD)/stages \
+	$(SYNTH) --top $(NETLIST_TOP) $(SYNTH_FLAGS) --stages $(BUILD)/stages \
 	  -o $@.tmp -F rtl/$(NETLIST_TOP).f > $(BUILD)/synth.log 2>&1 || (tail -20 $(BUILD)/synth.log; exit 1)
 	mv $@.tmp $@
 	@grep -E '\[FLOW-040\]' $(BUILD)/synth.log
@@ -73,4 +86,44 @@ netlist_equiv: $(NETLIST)
 
 equiv_routed:
 	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
-	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
+	EQUIV_GOLDEN_X=$(DESIGN_X) \
+	  bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
+
+# logic BIST: synthesis, proof, top-level cases on the netlist and the reset from X
+lbist_synth: $(BUILD)/$(LBIST_TOP).v
+
+$(BUILD)/$(LBIST_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
+	@test -n "$(FLOW_HOME)" || (echo "netlist: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
+	mkdir -p $(BUILD)
+	$(SYNTH) --top $(LBIST_TOP) $(SYNTH_FLAGS) --stages $(BUILD)/lbist_stages \
+	  -o $@.tmp -F rtl/$(LBIST_TOP).f > $(BUILD)/lbist_synth.log 2>&1 || (tail -20 $(BUILD)/lbist_synth.log; exit 1)
+	mv $@.tmp $@
+	@grep -E '\[FLOW-040\]' $(BUILD)/lbist_synth.log
+
+$(BUILD)/lbist_cells.f: $(LBIST_NETLIST)
+	@for file in $(LBIST_NETLIST) $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: $$file is missing"; exit 1; }; done
+	printf '%s\n' $(abspath $(LBIST_NETLIST)) $(CELL_MODELS) > $@
+
+lbist_equiv: $(LBIST_NETLIST)
+	EQUIV_GOLDEN_X=$(LBIST_X) \
+	  bash tools/equiv_netlist.sh $(LBIST_TOP) rtl/$(LBIST_TOP).f $(LBIST_NETLIST) $(BUILD)/lbist_equiv_synth \
+	  clk_i,tck_i $(if $(filter $(BUILD)/$(LBIST_TOP).v,$(LBIST_NETLIST)),$(BUILD)/lbist_stages)
+
+lbist_test: $(BUILD)/lbist_cells.f
+	$(PYTHON) dv/run_lbist_tests.py $(LBIST_TESTS) --sim sim --filelist dv/tb/tb_lbist_top_netlist.f \
+	  --sim-cmd '$(SIM) sim -f {filelist} -f $(BUILD)/lbist_cells.f -nospecify --top {top} --seed {seed} {plusargs}' \
+	  --build $(BUILD)/lbist_test --jobs 2
+
+# reset from X: strap low, POST with the ROM silent, and POST with every segment given one entry
+LBIST_RESET_RUN = $(SIM) sim -f dv/tb/tb_lbist_reset_x.f -f $(BUILD)/lbist_cells.f -nospecify \
+  --top tb_lbist_reset_x --seed 1 $(2) > $(BUILD)/lbist_reset_x_$(1).log 2>&1; code=$$?; \
+  echo "reset from X, $(1): exit $$code"; \
+  grep -E '^(ERROR|TEST|[0-9]+ samples)' $(BUILD)/lbist_reset_x_$(1).log | head -30; \
+  test $$code -eq 0 && grep -q '^TEST lbist_reset_x PASS$$' $(BUILD)/lbist_reset_x_$(1).log
+
+lbist_reset: $(BUILD)/lbist_cells.f
+	@$(call LBIST_RESET_RUN,no_post,); off=$$?; \
+	$(call LBIST_RESET_RUN,rom_silent,+post); silent=$$?; \
+	$(call LBIST_RESET_RUN,rom_answered,+post +rom_answer); \
+	test $$off -eq 0 -a $$silent -eq 0 -a $$? -eq 0

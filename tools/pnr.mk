@@ -1,6 +1,6 @@
 include tools/flow.mk
 
-DESIGNS    ?= cmb_top_small cmb_collar_hist
+DESIGNS    ?= cmb_top_small cmb_collar_hist cmb_lbist_top
 BUILD      ?= build/pnr
 NUM_CORES  ?= 3
 PYTHON     ?= python3
