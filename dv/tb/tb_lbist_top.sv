@@ -202,6 +202,7 @@ module tb_lbist_top;
         .xb_i(seg_xb[s]),
         .iso_i(seg_iso[s]),
         .rst_ni(seg_rst_n[s]),
+        .eng_rst_ni(rst_n),
         .scan_in_i(scan_in),
         .scan_out_o(scan_out[s]),
         .func_out_o()
