@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # usage: equiv_netlist.sh TOP FILELIST NETLIST WORKDIR [CLOCKS] [HINTS]
 # CLOCKS is a comma list (default clk_i); HINTS is a --stages folder of the synthesis run
-# EQUIV_GOLDEN_X=dont_care lets an x of the RTL take any value (default free)
 # exit 0 only when eqcheck proves the netlist equal to the RTL of TOP
 set -euo pipefail
 top=$1
@@ -57,7 +56,7 @@ quoted() { sed "s/[^,]*/'&'/g; s/,/, /g" <<< "$1"; }
   echo "liberty_files: [$(printf "'%s'," "${libs[@]}" | sed 's/,$//')]"
   echo "coarse_cells: true"
   echo "mode: replace"
-  echo "golden_x: ${EQUIV_GOLDEN_X:-free}"
+  echo "golden_x: free"
   echo "clock: [$(quoted "$clocks")]"
   # glitches and crossings between the clocks are left to timing sign-off
   if [[ $clocks == *,* ]]; then

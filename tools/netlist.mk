@@ -28,17 +28,12 @@ SYNTH_FLAGS   = $(addprefix --lib ,$(SLOW_LIBS)) \
 LBIST_TOP     := cmb_lbist_top
 LBIST_TESTS   ?= lbist_post_full
 LBIST_NETLIST ?= $(BUILD)/$(LBIST_TOP).v
-# The segment select of the scan-out register reads past the end of scan_out_i
-# for select values that never occur, and that read is the only x of the RTL.
-LBIST_X       := dont_care
 
 # equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
 CLOCKS_cmb_top_small := clk_i,tck_i
 CLOCKS_cmb_lbist_top := clk_i,tck_i
-X_cmb_lbist_top      := $(LBIST_X)
 DESIGN_FILES  ?= rtl/$(DESIGN_TOP).f
 DESIGN_CLOCKS ?= $(or $(CLOCKS_$(DESIGN_TOP)),clk_i)
-DESIGN_X      ?= $(or $(X_$(DESIGN_TOP)),free)
 EQUIV_BUILD   ?= $(BUILD)/equiv/$(DESIGN_TOP)
 
 .PHONY: netlist netlist_synth netlist_test netlist_reset netlist_equiv equiv_routed
@@ -86,8 +81,7 @@ netlist_equiv: $(NETLIST)
 
 equiv_routed:
 	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
-	EQUIV_GOLDEN_X=$(DESIGN_X) \
-	  bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
+	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
 
 # logic BIST: synthesis, proof, top-level cases on the netlist and the reset from X
 lbist_synth: $(BUILD)/$(LBIST_TOP).v
@@ -106,8 +100,7 @@ $(BUILD)/lbist_cells.f: $(LBIST_NETLIST)
 	printf '%s\n' $(abspath $(LBIST_NETLIST)) $(CELL_MODELS) > $@
 
 lbist_equiv: $(LBIST_NETLIST)
-	EQUIV_GOLDEN_X=$(LBIST_X) \
-	  bash tools/equiv_netlist.sh $(LBIST_TOP) rtl/$(LBIST_TOP).f $(LBIST_NETLIST) $(BUILD)/lbist_equiv_synth \
+	bash tools/equiv_netlist.sh $(LBIST_TOP) rtl/$(LBIST_TOP).f $(LBIST_NETLIST) $(BUILD)/lbist_equiv_synth \
 	  clk_i,tck_i $(if $(filter $(BUILD)/$(LBIST_TOP).v,$(LBIST_NETLIST)),$(BUILD)/lbist_stages)
 
 lbist_test: $(BUILD)/lbist_cells.f
