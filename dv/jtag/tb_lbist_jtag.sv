@@ -117,6 +117,7 @@ module tb_lbist_jtag (
         .xb_i      (seg_xb[s]),
         .iso_i     (seg_iso[s]),
         .rst_ni    (seg_rst_n[s]),
+        .eng_rst_ni(rst_ni),
         .scan_in_i (scan_in),
         .scan_out_o(scan_out[s]),
         .func_out_o(func_out)
