@@ -190,10 +190,10 @@ A test is computed per pattern on whole chains. The stream of scan input
 bits of chain ``c`` is bit 31 of the PRPG state advanced by ``c * 2^26``
 steps, generated eight bits at a time. An unload of ``L`` strobes gives a
 chain's last ``n[c]`` cells followed by the first ``L - n[c]`` bits of the
-next load. Because the MISR is linear, the signature is the remainder of
-one long polynomial, in which the unload stream of every unmasked chain is
-placed at the MISR input bit ``c mod misr_w`` that the fold gives it. The
-slower cycle-by-cycle form of the same test (strobe by strobe, with the
+next load. Because the MISR is linear, a whole unload is compacted at
+once. The unload stream of every unmasked chain is placed at the MISR input
+bit ``c mod misr_w`` that the fold gives it, and the MISR advances by ``L``
+steps with one polynomial remainder. The slower cycle-by-cycle form of the same test (strobe by strobe, with the
 MISR stepped after each unload strobe) is kept in the model and compared
 with the fast form by the self-checks. A full POST of the default
 configuration with four patterns per entry takes well under a second.
@@ -204,10 +204,13 @@ configuration with four patterns per entry takes well under a second.
    function                  result
    ========================= =============================================================
    ``run_test``              signature (``None`` when unknown), the dump slices of the last
-                             unload with their indices, strobe and capture counts
+                             unload with their indices, strobe and capture counts, and on
+                             request every slice of every unload
    ``detects``               whether a fault changes the signature of an entry
    ``list_outcomes``         the outcome of every entry of a segment's list, as POST and
                              the slices walk it
+   ``post``                  the outcomes, records and ``POST_RESULT`` of a POST over
+                             every segment
    ``rom_image``             word address to data word for a set of lists
    ``test_cycles``           the cycles ``A``, ``B(p)``, ``E`` and the release relative to
                              ``I``, the pattern period and the load length
