@@ -689,7 +689,7 @@ class Record:
 
 
 def apply_record(record, step):
-    """Segment record after one step, as the specification's "Outcomes" section says."""
+    """Segment record after one step of its list."""
     outcome = step.outcome
     if outcome in (PASS, FAIL):
         record.status = outcome
@@ -739,7 +739,7 @@ def post(cfg, lists, faults=None, rom_errors=None):
     return PostResult(failed, tested, records, steps)
 
 
-# cycles of the specification's "One test" table, relative to I
+# cycles of one test, relative to I
 def pattern_period(length, div, gap, captures):
     return length * div + 2 * gap + captures
 
