@@ -78,8 +78,8 @@ module cmb_lbist_seg_model #(
 
   function automatic void clear_faults();
     for (int c = 0; c < num_chains; c++) begin
-      cap_sa0[c] = '0;
-      cap_sa1[c] = '0;
+      cap_sa0[c]  = '0;
+      cap_sa1[c]  = '0;
       cap_rise[c] = '0;
       cap_fall[c] = '0;
       scan_sa0[c] = '0;
@@ -107,7 +107,7 @@ module cmb_lbist_seg_model #(
   function automatic void clear_flags();
     clamp_error = 1'b0;
     reset_error = 1'b0;
-    gate_error = 1'b0;
+    gate_error  = 1'b0;
   endfunction
 
   function automatic int unsigned errors();
@@ -167,7 +167,7 @@ module cmb_lbist_seg_model #(
             inputs[c] = (base[c] << 1 | chain_t'(edge_bit)) ^ (up & ~(down >> 1));
           end
           inputs[c] = (inputs[c] & length_mask(c)) & ~cap_sa0[c] | cap_sa1[c];
-          next[c] = inputs[c];
+          next[c]   = inputs[c];
           if (last_capture) begin
             keep = cap_rise[c] & ~last_input[c] & inputs[c] | cap_fall[c] & last_input[c] & ~inputs[c];
             next[c] = inputs[c] & ~keep | base[c] & keep;
@@ -215,7 +215,7 @@ module cmb_lbist_seg_model #(
 
     if (test_i === 1'b1 && !test_q) begin
       tests++;
-      strobes = 0;
+      strobes  = 0;
       captures = 0;
     end
     if (pulse && rst_ni === 1'b1 && eng_rst_ni !== 1'b0) begin
@@ -238,7 +238,8 @@ module cmb_lbist_seg_model #(
       end
       if (iso_i !== 1'b1 && (test_i === 1'b1 || in_test_reset)) begin
         clamp_error = 1'b1;
-        report(test_i === 1'b1 ? "is in test mode with isolation low" :
+        report(
+            test_i === 1'b1 ? "is in test mode with isolation low" :
                                  "is in its reset after a test with isolation low");
       end
       if (iso_q && iso_i === 1'b0 && dirty) begin
@@ -251,7 +252,7 @@ module cmb_lbist_seg_model #(
       test_reset = in_test_reset;
     end
     test_q = test_i === 1'b1;
-    iso_q = iso_i === 1'b1;
+    iso_q  = iso_i === 1'b1;
   end
 
 endmodule
