@@ -29,9 +29,10 @@ module cmb_lbist_regs
     output bus_rsp_t tap_rsp_o,
 
     // units
-    input  regs_in_t  hw_i,
-    input  logic      result_last_i,
-    output regs_out_t sw_o,
+    input  regs_in_t          hw_i,
+    input  cmb_lbist_result_t ctrl_result_i,
+    input  logic              ctrl_result_last_i,
+    output regs_out_t         sw_o,
 
     // outputs of the block
     output logic lbist_err_o,
@@ -116,18 +117,65 @@ module cmb_lbist_regs
     cmb_lbist_outcome_e     status;
   } seg_record_t;
 
+  // register selected by an access
+  typedef struct packed {
+    logic       mapped;
+    logic       ctrl;
+    logic       run_cfg;
+    logic       events;
+    logic       irq_en;
+    logic       err;
+    logic       slice_period;
+    logic       qsc_timeout;
+    logic       seg_en;
+    logic       dump_pop;
+    logic       entry;
+    logic [2:0] entry_word;
+  } decode_t;
+
+  function automatic decode_t decode(logic [INDEX_W-1:0] index);
+    decode_t dec;
+    dec = '0;
+    dec.mapped = 1'b1;
+    dec.entry_word = index[2:0];
+    unique case (index)
+      IDX_CTRL: dec.ctrl = 1'b1;
+      IDX_RUN_CFG: dec.run_cfg = 1'b1;
+      IDX_EVENT: dec.events = 1'b1;
+      IDX_IRQ_EN: dec.irq_en = 1'b1;
+      IDX_ERR: dec.err = 1'b1;
+      IDX_SLICE_PERIOD: dec.slice_period = 1'b1;
+      IDX_QSC_TIMEOUT: dec.qsc_timeout = 1'b1;
+      IDX_SEG_EN: dec.seg_en = 1'b1;
+      IDX_DUMP_POP: dec.dump_pop = 1'b1;
+      IDX_ID, IDX_STATUS, IDX_RUN_STATUS, IDX_RUN_SIG0, IDX_RUN_SIG1, IDX_DEFER_CNT,
+          IDX_POST_RESULT, IDX_DUMP_INFO, IDX_DUMP0, IDX_DUMP1:
+      ;
+      default: begin
+        if (index >= IDX_ENTRY0 && index <= IDX_ENTRY5) begin
+          dec.entry = 1'b1;
+        end else begin
+          dec.mapped = index[INDEX_W-1:5] == IDX_SEG0[INDEX_W-1:5] && 32'(index[4:2]) < NSEG &&
+              index[1:0] != 2'd3;
+        end
+      end
+    endcase
+    return dec;
+  endfunction
+
   // apb request
-  // The request is taken in the setup phase so that the access cycle starts from flops. A
-  // transfer taken in its access phase had its setup phase caught by rst_ni, and is answered
-  // with an error and no effect.
-  logic               apb_take;
-  logic               apb_req_q;
-  logic               apb_ready_q;
-  logic               apb_write_q;
-  logic [INDEX_W-1:0] apb_index_q;
-  logic [       31:0] apb_wdata_q;
-  logic               apb_strb_ok_q;
-  logic               apb_lost_q;
+  // The request and its decode are taken in the setup phase so that the access cycle starts
+  // from flops. A transfer taken in its access phase had its setup phase caught by rst_ni, and
+  // is answered with an error and no effect.
+  logic                  apb_take;
+  logic                  apb_req_q;
+  logic                  apb_ready_q;
+  logic                  apb_write_q;
+  logic    [INDEX_W-1:0] apb_index_q;
+  logic    [       31:0] apb_wdata_q;
+  logic                  apb_strb_ok_q;
+  logic                  apb_lost_q;
+  decode_t               apb_dec_q;
 
   assign apb_take = psel_i & ~apb_req_q & ~apb_ready_q;
 
@@ -143,24 +191,42 @@ module cmb_lbist_regs
       apb_wdata_q   <= pwdata_i;
       apb_strb_ok_q <= pstrb_i == 4'hF;
       apb_lost_q    <= penable_i;
+      apb_dec_q     <= decode(paddr_i[11:2]);
     end
   end
 
+  // bridge request
+  // The bridge holds its request fields from the cycle its valid rises, so the decode is
+  // registered and the access is served from the second cycle of the request.
+  logic    tap_ack_q;
+  logic    tap_seen_q;
+  decode_t tap_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) tap_seen_q <= 1'b0;
+    else tap_seen_q <= tap_req_i.valid & ~tap_ack_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    tap_dec_q <= decode(tap_req_i.addr[11:2]);
+  end
+
   // access select, apb first
-  logic               tap_ack_q;
-  logic               apb_access;
-  logic               tap_access;
-  logic               acc_valid;
-  logic               acc_write;
-  logic [INDEX_W-1:0] acc_index;
-  logic [       31:0] acc_wdata;
-  logic               acc_strb_ok;
+  logic                  apb_access;
+  logic                  tap_access;
+  logic                  acc_valid;
+  logic                  acc_write;
+  logic    [INDEX_W-1:0] acc_index;
+  decode_t               acc_dec;
+  logic    [       31:0] acc_wdata;
+  logic                  acc_strb_ok;
 
   assign apb_access  = apb_req_q;
-  assign tap_access  = tap_req_i.valid & ~tap_ack_q & ~apb_access;
+  assign tap_access  = tap_req_i.valid & tap_seen_q & ~tap_ack_q & ~apb_access;
   assign acc_valid   = (apb_access & ~apb_lost_q) | tap_access;
   assign acc_write   = apb_access ? apb_write_q : tap_req_i.write;
   assign acc_index   = apb_access ? apb_index_q : tap_req_i.addr[11:2];
+  assign acc_dec     = apb_access ? apb_dec_q : tap_dec_q;
   assign acc_wdata   = apb_access ? apb_wdata_q : tap_req_i.wdata;
   assign acc_strb_ok = ~apb_access | apb_strb_ok_q;
 
@@ -228,12 +294,12 @@ module cmb_lbist_regs
   end
 
   // read mux
-  logic        mapped;
+  logic        read_mapped;
   logic [31:0] read_word;
 
   always_comb begin
-    mapped    = 1'b1;
-    read_word = '0;
+    read_mapped = 1'b1;
+    read_word   = '0;
     unique case (acc_index)
       IDX_ID: read_word = ID_VALUE;
       IDX_CTRL, IDX_DUMP_POP: ;
@@ -286,7 +352,7 @@ module cmb_lbist_regs
             default: ;
           endcase
         end else begin
-          mapped = 1'b0;
+          read_mapped = 1'b0;
         end
       end
     endcase
@@ -305,22 +371,14 @@ module cmb_lbist_regs
       regs_entry
   ));
 
-  always_comb begin
-    writable    = 1'b1;
-    rule_refuse = 1'b0;
-    unique case (acc_index)
-      IDX_CTRL: rule_refuse = acc_wdata[CTRL_START] & start_bad;
-      IDX_RUN_CFG: rule_refuse = run_active;
-      IDX_EVENT, IDX_IRQ_EN, IDX_ERR, IDX_SLICE_PERIOD, IDX_QSC_TIMEOUT, IDX_SEG_EN, IDX_DUMP_POP: ;
-      default: begin
-        if (acc_index >= IDX_ENTRY0 && acc_index <= IDX_ENTRY5) rule_refuse = run_active;
-        else writable = 1'b0;
-      end
-    endcase
-  end
-
-  assign refuse = acc_valid & (~mapped | (acc_write & (~writable | ~acc_strb_ok | rule_refuse)));
-  assign wr_ok  = acc_valid & acc_write & ~refuse;
+  assign writable = acc_dec.ctrl | acc_dec.run_cfg | acc_dec.events | acc_dec.irq_en |
+      acc_dec.err | acc_dec.slice_period | acc_dec.qsc_timeout | acc_dec.seg_en |
+      acc_dec.dump_pop | acc_dec.entry;
+  assign rule_refuse = (acc_dec.ctrl & acc_wdata[CTRL_START] & start_bad) |
+      ((acc_dec.run_cfg | acc_dec.entry) & run_active);
+  assign refuse = acc_valid &
+      (~acc_dec.mapped | (acc_write & (~writable | ~acc_strb_ok | rule_refuse)));
+  assign wr_ok = acc_valid & acc_write & writable & acc_strb_ok & ~rule_refuse;
 
   // decoded writes
   logic ctrl_write;
@@ -331,32 +389,40 @@ module cmb_lbist_regs
   logic err_write;
   logic event_write;
 
-  assign ctrl_write = wr_ok & (acc_index == IDX_CTRL);
+  assign ctrl_write = wr_ok & acc_dec.ctrl;
   assign start = ctrl_write & acc_wdata[CTRL_START];
   assign abort = ctrl_write & acc_wdata[CTRL_ABORT] & run_active;
-  assign pop         = acc_valid & acc_write & acc_strb_ok & (acc_index == IDX_DUMP_POP) &
+  assign pop         = acc_valid & acc_write & acc_strb_ok & acc_dec.dump_pop &
       acc_wdata[0] & hw_i.dump.valid;
-  assign entry_write = wr_ok & (acc_index >= IDX_ENTRY0) & (acc_index <= IDX_ENTRY5);
-  assign err_write = wr_ok & (acc_index == IDX_ERR);
-  assign event_write = wr_ok & (acc_index == IDX_EVENT);
+  assign entry_write = wr_ok & acc_dec.entry;
+  assign err_write = wr_ok & acc_dec.err;
+  assign event_write = wr_ok & acc_dec.events;
 
   // results
-  cmb_lbist_result_t result;
+  // Records, signatures and the error outputs are taken from the run control's results, which
+  // leave registers. The scheduler's merged result also carries deferrals and aborts of waiting
+  // runs, decided late in the cycle from qsc_ack_i, and only reaches the run status and events.
+  cmb_lbist_result_t run_result;
+  cmb_lbist_result_t test_result;
   logic              sw_result;
-  logic              post_result;
-  logic              slice_result;
+  logic              sw_test;
+  logic              post_test;
+  logic              slice_test;
   logic              executed;
   logic              failed;
   logic              recorded;
 
-  assign result = hw_i.result;
-  assign sw_result = result.valid & (result.origin == ORIGIN_SW);
-  assign post_result = result.valid & (result.origin == ORIGIN_POST);
-  assign slice_result = result.valid & (result.origin == ORIGIN_SLICE);
-  assign executed = result.outcome == OUT_PASS || result.outcome == OUT_FAIL;
-  assign failed = result.valid & (result.outcome == OUT_FAIL || result.outcome == OUT_NOT_RUN);
-  assign recorded     = result.valid & (executed || result.outcome == OUT_NOT_RUN ||
-                                        (result.outcome == OUT_ABORTED && result.isolated));
+  assign run_result = hw_i.result;
+  assign test_result = ctrl_result_i;
+  assign sw_result = run_result.valid & (run_result.origin == ORIGIN_SW);
+  assign sw_test = test_result.valid & (test_result.origin == ORIGIN_SW);
+  assign post_test = test_result.valid & (test_result.origin == ORIGIN_POST);
+  assign slice_test = test_result.valid & (test_result.origin == ORIGIN_SLICE);
+  assign executed = test_result.outcome == OUT_PASS || test_result.outcome == OUT_FAIL;
+  assign failed = test_result.valid &
+      (test_result.outcome == OUT_FAIL || test_result.outcome == OUT_NOT_RUN);
+  assign recorded = test_result.valid & (executed || test_result.outcome == OUT_NOT_RUN ||
+                                         (test_result.outcome == OUT_ABORTED && test_result.isolated));
 
   // events, a set wins over a clear of the same cycle
   logic [NUM_EVENTS-1:0] event_set;
@@ -368,15 +434,15 @@ module cmb_lbist_regs
     event_set = '0;
     event_set[EV_RUN_DONE] = sw_result;
     event_set[EV_FAIL] = failed;
-    event_set[EV_ABORTED] = sw_result & (result.outcome == OUT_ABORTED);
+    event_set[EV_ABORTED] = sw_result & (run_result.outcome == OUT_ABORTED);
     event_set[EV_DEFER] = hw_i.defer_evt;
     event_set[EV_QSC_TIMEOUT] = hw_i.timeout_evt;
     event_set[EV_POST_DONE] = hw_i.post_done_evt;
     event_set[EV_CMD_REJECT] = refuse;
-    event_set[EV_SLICE_DONE] = slice_result & executed;
+    event_set[EV_SLICE_DONE] = slice_test & executed;
     event_clear = event_write ? acc_wdata[NUM_EVENTS-1:0] : '0;
     event_d = (event_q & ~event_clear) | event_set;
-    irq_en_d = (wr_ok && acc_index == IDX_IRQ_EN) ? acc_wdata[NUM_EVENTS-1:0] : irq_en_q;
+    irq_en_d = (wr_ok && acc_dec.irq_en) ? acc_wdata[NUM_EVENTS-1:0] : irq_en_q;
   end
 
   // settings and events
@@ -395,22 +461,17 @@ module cmb_lbist_regs
       event_q           <= event_d;
       irq_en_q          <= irq_en_d;
       irq_q             <= |(event_d & irq_en_d);
-      slice_period_we_q <= wr_ok & (acc_index == IDX_SLICE_PERIOD);
-      if (wr_ok) begin
-        unique case (acc_index)
-          IDX_RUN_CFG: begin
-            run_cfg_q.seg       <= acc_wdata[2:0];
-            run_cfg_q.entry     <= acc_wdata[7:4];
-            run_cfg_q.from_regs <= acc_wdata[8];
-          end
-          IDX_SLICE_PERIOD: slice_period_q <= acc_wdata[23:0];
-          IDX_QSC_TIMEOUT: qsc_timeout_q <= acc_wdata[15:0];
-          IDX_SEG_EN: seg_en_q <= acc_wdata[MAX_SEG-1:0] & SEG_BITS;
-          default: ;
-        endcase
+      slice_period_we_q <= wr_ok & acc_dec.slice_period;
+      if (wr_ok && acc_dec.run_cfg) begin
+        run_cfg_q.seg       <= acc_wdata[2:0];
+        run_cfg_q.entry     <= acc_wdata[7:4];
+        run_cfg_q.from_regs <= acc_wdata[8];
       end
+      if (wr_ok && acc_dec.slice_period) slice_period_q <= acc_wdata[23:0];
+      if (wr_ok && acc_dec.qsc_timeout) qsc_timeout_q <= acc_wdata[15:0];
+      if (wr_ok && acc_dec.seg_en) seg_en_q <= acc_wdata[MAX_SEG-1:0] & SEG_BITS;
       for (int unsigned i = 0; i < ENTRY_USED_WORDS; i++) begin
-        if (entry_write && 32'(acc_index[2:0]) == i) entry_q[i] <= acc_wdata;
+        if (entry_write && 32'(acc_dec.entry_word) == i) entry_q[i] <= acc_wdata;
       end
     end
   end
@@ -428,11 +489,13 @@ module cmb_lbist_regs
       run_status_q.entry     <= run_cfg_q.entry;
       run_status_q.from_regs <= run_cfg_q.from_regs;
       run_sig_q              <= '0;
-    end else if (sw_result) begin
-      run_status_q.outcome <= result.outcome;
-      run_status_q.done    <= 1'b1;
-      run_status_q.busy    <= 1'b0;
-      if (executed) run_sig_q <= result.signature & SIG_BITS;
+    end else begin
+      if (sw_result) begin
+        run_status_q.outcome <= run_result.outcome;
+        run_status_q.done    <= 1'b1;
+        run_status_q.busy    <= 1'b0;
+      end
+      if (sw_test && executed) run_sig_q <= test_result.signature & SIG_BITS;
     end
   end
 
@@ -458,10 +521,10 @@ module cmb_lbist_regs
     end else begin
       if (hw_i.defer_inc && defer_cnt_q != '1) defer_cnt_q <= defer_cnt_q + 16'd1;
       if (hw_i.timeout_evt && timeout_cnt_q != '1) timeout_cnt_q <= timeout_cnt_q + 16'd1;
-      if (post_result && (result_last_i || result.outcome == OUT_NOT_RUN)) begin
-        post_tested_q[result.seg] <= 1'b1;
+      if (post_test && (ctrl_result_last_i || test_result.outcome == OUT_NOT_RUN)) begin
+        post_tested_q[test_result.seg] <= 1'b1;
       end
-      if (post_result && failed) post_failed_q[result.seg] <= 1'b1;
+      if (post_test && failed) post_failed_q[test_result.seg] <= 1'b1;
       if (hw_i.post_done_evt) begin
         post_tested_q <= SEG_BITS;
         post_done_q   <= 1'b1;
@@ -476,11 +539,11 @@ module cmb_lbist_regs
       seg_sig_q    <= '0;
     end else begin
       for (int unsigned s = 0; s < NSEG; s++) begin
-        if (recorded && 32'(result.seg) == s) begin
-          seg_record_q[s].status <= result.outcome;
-          if (executed) seg_sig_q[s] <= result.signature & SIG_BITS;
+        if (recorded && 32'(test_result.seg) == s) begin
+          seg_record_q[s].status <= test_result.outcome;
+          if (executed) seg_sig_q[s] <= test_result.signature & SIG_BITS;
           if (failed) begin
-            seg_record_q[s].fail_entry <= result.entry;
+            seg_record_q[s].fail_entry <= test_result.entry;
             if (seg_record_q[s].fail_cnt != '1) begin
               seg_record_q[s].fail_cnt <= seg_record_q[s].fail_cnt + 16'd1;
             end
@@ -519,7 +582,7 @@ module cmb_lbist_regs
       tap_ack_q   <= tap_access;
       if (acc_valid) begin
         rsp_err_q   <= refuse;
-        rsp_rdata_q <= (acc_write || !mapped) ? '0 : read_word;
+        rsp_rdata_q <= (acc_write || !acc_dec.mapped) ? '0 : read_word;
       end else if (apb_access) begin
         rsp_rdata_q <= '0;
       end
@@ -591,6 +654,11 @@ module cmb_lbist_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pready_o && (pwrite_i || pslverr_o) |-> prdata_o == '0);
 
+  // the registered decode agrees with the read mux
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_valid |-> acc_dec == decode(
+      acc_index
+  ) && acc_dec.mapped == read_mapped);
+
   // bridge
   assert property (@(posedge clk_i) disable iff (!rst_ni) tap_ack_o |-> tap_req_i.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) tap_ack_o |=> !tap_ack_o);
@@ -604,8 +672,11 @@ module cmb_lbist_regs
 
   // one software run at a time, and its result is the one started
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   sw_result |-> result.from_regs == run_status_q.from_regs &&
-                   result.seg == run_status_q.seg);
+                   sw_result |-> run_result.from_regs == run_status_q.from_regs &&
+                   run_result.seg == run_status_q.seg);
+
+  // a result of the run control is passed on by the scheduler in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) test_result.valid |-> run_result == test_result);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sw_result |-> run_status_q.busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !run_status_q.busy);
 
