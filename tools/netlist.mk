@@ -26,7 +26,7 @@ SYNTH_FLAGS   = $(addprefix --lib ,$(SLOW_LIBS)) \
 
 # logic BIST at its default configuration
 LBIST_TOP     := cmb_lbist_top
-LBIST_TESTS   ?= lbist_post_full
+LBIST_TESTS   ?= lbist_post_full lbist_fixed_cost lbist_dump_long_chain
 LBIST_NETLIST ?= $(BUILD)/$(LBIST_TOP).v
 
 # equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
