@@ -267,6 +267,8 @@ test in ``dv/jtag``.
    ``lbist_slice_sw_priority``       a software run served before a due slice, ``SEG_EN``     mixed
                                      taken at the acknowledge
    ``lbist_slice_not_run_defer``     a NOT_RUN slice ends a run of deferrals                  small
+   ``lbist_slice_defer_saturate``    ``DEFER_CNT`` saturating in both fields while the        small
+                                     events go on
    ``lbist_dump_no_reads``           a dump run that nobody reads holds its window            small
    ``lbist_dump_slow_reads``         slow reads at every ``D``                                small
    ``lbist_dump_abort``              aborts while stalled                                     small
