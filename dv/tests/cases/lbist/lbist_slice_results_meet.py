@@ -43,4 +43,25 @@ def build(t):
         t.read(st.EVENT, st.EV_RUN_DONE | st.EV_SLICE_DONE, 0xFF)
         t.write(st.EVENT, 0xFF)
         t.read(st.DEFER_CNT, 0)
+
+    # the same for an abort of the waiting run
+    t.set_qsc_timeout(200)
+    for shift in range(-2, 3):
+        t.note(f"abort_{shift}_cycles_from_the_slice_result")
+        t.write(st.SLICE_PERIOD, 400)
+        t.wait_port("req", limit=2_000)
+        t.write(st.CTRL, st.START)
+        t.write(st.SLICE_PERIOD, 0)
+        t.wait_port("iso", 0, 1, offset=iso_fall - 3 + shift, limit=2_000)
+        t.write(st.CTRL, st.ABORT)
+        t.poll(st.RUN_STATUS, st.RS_DONE, st.RS_DONE, 500)
+        t.read(st.RUN_STATUS, st.ABORTED | st.RS_DONE | 1 << 8 | 1 << 16)
+        t.wait_port("req", 0, 0, limit=500)
+        t.idle(10)
+        t.check_test(tests, 0, slice_entry)
+        tests += 1
+        t.check_record(0)
+        t.check_record(1)
+        t.read(st.EVENT, st.EV_RUN_DONE | st.EV_ABORTED | st.EV_SLICE_DONE, 0xFF)
+        t.write(st.EVENT, 0xFF)
     t.tests(tests)
