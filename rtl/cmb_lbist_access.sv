@@ -66,13 +66,15 @@ module cmb_lbist_access
 
   // status snapshot
   // The bridge's own snapshot carries bits 10:3 only, so the ten bits of this block cross in a
-  // handshake of their own. Its engine half has no reset, because an rst_ni pulse between the
-  // acknowledge and the copy would otherwise let the hold register change under the copy.
+  // four-phase handshake of their own. After rst_ni the engine half loads again only once it
+  // has seen the request low, and the TCK half drops a pending request while target-ready is
+  // low, so a reset never changes the hold register under a copy and never stalls the loop.
   logic                     snap_req_q;
   logic                     snap_valid_q;
   logic [SNAP_MSB:SNAP_LSB] snap_q;
   logic                     snap_ack_sync;
-  logic [              1:0] eng_req_sync_q;
+  logic                     eng_req_sync;
+  logic                     eng_armed_q;
   logic                     eng_ack_q;
   logic [SNAP_MSB:SNAP_LSB] eng_hold_q;
   logic                     eng_load;
@@ -88,26 +90,48 @@ module cmb_lbist_access
       .q_o   (snap_ack_sync)
   );
 
+  // the request resets high so that the engine half arms only on a request seen low
+  cmb_sync #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_sync_snap_req (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (snap_req_q),
+      .q_o   (eng_req_sync)
+  );
+
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       snap_req_q   <= 1'b0;
       snap_valid_q <= 1'b0;
       snap_q       <= '0;
+    end else if (!target_ready) begin
+      snap_req_q <= 1'b0;
     end else if (snap_req_q && snap_ack_sync) begin
       snap_req_q   <= 1'b0;
       snap_valid_q <= 1'b1;
       snap_q       <= eng_hold_q;
-    end else if (!snap_req_q && !snap_ack_sync && target_ready) begin
+    end else if (!snap_req_q && !snap_ack_sync) begin
       snap_req_q <= 1'b1;
     end
   end
 
-  assign eng_load = eng_req_sync_q[1] & ~eng_ack_q;
+  assign eng_load = eng_req_sync & eng_armed_q & ~eng_ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eng_armed_q <= 1'b0;
+      eng_ack_q   <= 1'b0;
+    end else begin
+      if (eng_load) eng_armed_q <= 1'b0;
+      else if (!eng_req_sync) eng_armed_q <= 1'b1;
+      if (eng_load) eng_ack_q <= 1'b1;
+      else if (!eng_req_sync) eng_ack_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    eng_req_sync_q <= {eng_req_sync_q[0], snap_req_q};
-    if (eng_load) eng_ack_q <= 1'b1;
-    else if (!eng_req_sync_q[1]) eng_ack_q <= 1'b0;
     if (eng_load) eng_hold_q <= status_word_i[SNAP_MSB:SNAP_LSB];
   end
 
@@ -176,6 +200,7 @@ module cmb_lbist_access
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_ack_q |=> !eng_ack_q || $stable(
       eng_hold_q
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_load |-> eng_armed_q && !eng_ack_q);
   assert property (@(posedge tck_i) disable iff (!trst_ni) $rose(
       snap_req_q
   ) |-> $past(
