@@ -269,6 +269,8 @@ test in ``dv/jtag``.
    ``lbist_slice_not_run_defer``     a NOT_RUN slice ends a run of deferrals                  small
    ``lbist_slice_defer_saturate``    ``DEFER_CNT`` saturating in both fields while the        small
                                      events go on
+   ``lbist_slice_results_meet``      a time-out or abort of a waiting software run decided    small
+                                     around the cycle of a slice's result, neither lost
    ``lbist_dump_no_reads``           a dump run that nobody reads holds its window            small
    ``lbist_dump_slow_reads``         slow reads at every ``D``                                small
    ``lbist_dump_abort``              aborts while stalled                                     small
