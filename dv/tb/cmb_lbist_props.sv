@@ -6,8 +6,8 @@ module cmb_lbist_props
     parameter type rom_rsp_t = cmb_lbist_rom_rsp_t,
     parameter int unsigned CNT_W = 40,
     parameter int unsigned ROM_LATENCY = 4,
-    // property groups checked by the proofs, bit n-1 for group n
-    parameter logic [6:0] CHECK = '1,
+    // assertions checked by a proof, one bit each in the order of the list below
+    parameter logic [19:0] CHECK = '1,
     localparam int unsigned NSEG = CFG.num_seg,
     localparam int unsigned NC = CFG.num_chains
 ) (
@@ -491,25 +491,25 @@ module cmb_lbist_props
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (CHECK[0]) p1_one_segment : assert (one_segment);
-      if (CHECK[0]) p1_outputs_in_test : assert (outputs_in_test);
-      if (CHECK[0]) p1_xb_is_iso : assert (xb_is_iso);
-      if (CHECK[0]) p1_functional_rest : assert (functional_rest);
-      if (CHECK[1]) p2_test_isolated : assert (test_isolated);
-      if (CHECK[1]) p2_reset_isolated : assert (reset_isolated);
-      if (CHECK[1]) p2_release_clean : assert (release_clean);
-      if (CHECK[2]) p3_window_in_time : assert (window_in_time);
-      if (CHECK[2]) p3_abort_in_time : assert (abort_in_time);
-      if (CHECK[2]) p3_returned : assert (returned);
-      if (CHECK[3]) p4_strobes_per_capture : assert (strobes_per_capture);
-      if (CHECK[3]) p4_strobes_at_end : assert (strobes_at_end);
-      if (CHECK[3]) p4_pulses_per_capture : assert (pulses_per_capture);
-      if (CHECK[3]) p4_captures_per_test : assert (captures_per_test);
-      if (CHECK[4]) p5_misr_matches : assert (misr_matches);
-      if (CHECK[6]) p7_fifo_fits : assert (fifo_fits);
-      if (CHECK[6]) p7_fifo_matches : assert (fifo_matches);
-      if (CHECK[5]) p6_held_for_test : assert (held_for_test);
-      if (CHECK[5]) p6_raise_after_low : assert (raise_after_low);
-      if (CHECK[5]) p6_kept_until_ack : assert (kept_until_ack);
+      if (CHECK[1]) p1_outputs_in_test : assert (outputs_in_test);
+      if (CHECK[2]) p1_xb_is_iso : assert (xb_is_iso);
+      if (CHECK[3]) p1_functional_rest : assert (functional_rest);
+      if (CHECK[4]) p2_test_isolated : assert (test_isolated);
+      if (CHECK[5]) p2_reset_isolated : assert (reset_isolated);
+      if (CHECK[6]) p2_release_clean : assert (release_clean);
+      if (CHECK[7]) p3_window_in_time : assert (window_in_time);
+      if (CHECK[8]) p3_abort_in_time : assert (abort_in_time);
+      if (CHECK[9]) p3_returned : assert (returned);
+      if (CHECK[10]) p4_strobes_per_capture : assert (strobes_per_capture);
+      if (CHECK[11]) p4_strobes_at_end : assert (strobes_at_end);
+      if (CHECK[12]) p4_pulses_per_capture : assert (pulses_per_capture);
+      if (CHECK[13]) p4_captures_per_test : assert (captures_per_test);
+      if (CHECK[14]) p5_misr_matches : assert (misr_matches);
+      if (CHECK[15]) p6_held_for_test : assert (held_for_test);
+      if (CHECK[16]) p6_raise_after_low : assert (raise_after_low);
+      if (CHECK[17]) p6_kept_until_ack : assert (kept_until_ack);
+      if (CHECK[18]) p7_fifo_fits : assert (fifo_fits);
+      if (CHECK[19]) p7_fifo_matches : assert (fifo_matches);
     end
   end
 `else
