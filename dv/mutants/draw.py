@@ -551,6 +551,35 @@ def walk(order, quota, by_key):
     return picked
 
 
+def add_across(args, chosen, found, comments, rows):
+    """Append rows over several units in proportion to their logic lines, half in control."""
+    draw = 1 + sum(1 for c in comments if re.match(r"# draw \d+:", c))
+    taken = {(r["file"], int(r["line"])) for r in rows} | {(r["file"], r["old"]) for r in rows}
+    pools = {u: {"logic": found[u]["logic"],
+                 "rows": [r for r in found[u]["rows"]
+                          if (r["file"], r["line"]) not in taken
+                          and (r["file"], r["text"].strip()) not in taken]} for u in chosen}
+    weights = {u: pools[u]["logic"] for u in chosen}
+    caps = {u: len(pools[u]["rows"]) for u in chosen}
+    shares = largest_remainder(args.add, weights, caps)
+    control = split_classes(shares, pools, args.add // 2)
+    quota = {}
+    for unit in shares:
+        quota[(unit, "control")] = control[unit]
+        quota[(unit, "data")] = shares[unit] - control[unit]
+    by_key = {f"{r['file']}:{r['line']}": r for u in chosen for r in pools[u]["rows"]}
+    order = shuffle(list(by_key), args.seed, f"draw:{draw}")
+    removed = [int(m.group(1)) for c in comments for m in re.finditer(r"\bm(\d+)\b", c)
+               if re.search(r"\bremoved\b", c)]
+    first_id = 1 + max([int(r["id"][1:]) for r in rows] + removed + [0])
+    new_rows = make_rows(walk(order, quota, by_key), first_id, args.seed, draw)
+    summary = ", ".join(f"{u} {shares[u]}" for u in shares)
+    comments.append(f"# draw {draw}: --seed {args.seed} --add {args.add} --unit {args.unit} ({summary})")
+    write_table(args.table, comments, rows + new_rows)
+    print(f"{len(new_rows)} rows added to {os.path.relpath(args.table, ROOT)}: {summary}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
@@ -558,7 +587,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--total", type=int, default=30)
     parser.add_argument("--add", type=int, help="append this many rows of one unit")
-    parser.add_argument("--unit", help="unit of an --add draw")
+    parser.add_argument("--unit", help="unit of an --add draw, or several separated by commas")
     parser.add_argument("--list", action="store_true", help="show the candidate lines and stop")
     args = parser.parse_args()
 
@@ -594,9 +623,12 @@ def main():
         print(f"{len(rows)} rows written to {os.path.relpath(args.table, ROOT)}: {summary}")
         return 0
 
-    if not args.unit or args.unit not in found:
-        sys.exit("--add needs --unit with one of: " + " ".join(found))
+    chosen = (args.unit or "").split(",")
+    if not args.unit or any(u not in found for u in chosen):
+        sys.exit("--add needs --unit with one or more, comma-separated, of: " + " ".join(found))
     comments, rows = read_table(args.table)
+    if len(chosen) > 1:
+        return add_across(args, chosen, found, comments, rows)
     draw = 1 + sum(1 for c in comments if re.match(r"# draw \d+:", c))
     taken = {(r["file"], int(r["line"])) for r in rows} | {(r["file"], r["old"]) for r in rows}
     pool = [r for r in found[args.unit]["rows"]

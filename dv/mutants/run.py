@@ -193,8 +193,54 @@ def prepare(args, name, row=None):
     return folder
 
 
+def simulate_case(args, folder, case):
+    """Build the logic BIST testbench, then run its top-level cases (comma-separated) through its runner."""
+    cases = case.split(",")
+    outcome = elaborate(args, folder, "tb_lbist_top")
+    if outcome is not None:
+        return outcome
+    took = 0.0
+    command = [sys.executable, os.path.join("dv", "run_lbist_tests.py"), "--sim", "sim",
+               "--sim-cmd", args.sim + " {plusargs}", "--build", os.path.join(folder, "lbist"),
+               "--jobs", "1", "--timeout", str(args.timeout), *cases]
+    sim_log = os.path.join(folder, "sim.log")
+    code, outcome_took = run_command(command, folder, sim_log, args.timeout + 30)
+    took += outcome_took
+    if code is None:
+        return "timeout", took, f"wall clock over {args.timeout} s"
+    with open(sim_log, errors="replace") as handle:
+        text = handle.read()
+    if code != 0 or not re.search(rf"^{len(cases)} passed, 0 failed$", text, re.M):
+        return "fail", took, first_failure(sim_log, code)
+    return "pass", took, ""
+
+
+def elaborate(args, folder, test):
+    """Write the flat file list of a testbench and compile it; None when it builds."""
+    list_path = os.path.join(folder, "dv", "tb", test + ".f")
+    if not os.path.exists(list_path):
+        return "error", 0.0, f"no file list dv/tb/{test}.f"
+    try:
+        lines = flatten(folder, list_path, list_convention(folder, list_path))
+    except FileNotFoundError as error:
+        return "error", 0.0, str(error)
+    with open(os.path.join(folder, "sim.f"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    fields = {"filelist": "sim.f", "top": top_module(folder, test), "seed": args.seed}
+    elab_log = os.path.join(folder, "elab.log")
+    code, took = run_command(shlex.split(args.elab.format(**fields)), folder, elab_log, args.timeout)
+    if code is None:
+        return "timeout", took, f"build over {args.timeout} s"
+    if code != 0:
+        return "no-build", took, first_failure(elab_log, code)
+    return None
+
+
 def simulate(args, folder, test):
     """Build and run one testbench in a prepared folder: pass, fail, no-build, timeout or error."""
+    # a test written lbist/<case>[,<case>...] names top-level cases of the logic BIST
+    if test.startswith("lbist/"):
+        return simulate_case(args, folder, test.split("/", 1)[1])
     list_path = os.path.join(folder, "dv", "tb", test + ".f")
     if not os.path.exists(list_path):
         return "error", 0.0, f"no file list dv/tb/{test}.f"
