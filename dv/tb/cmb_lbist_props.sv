@@ -7,7 +7,7 @@ module cmb_lbist_props
     parameter int unsigned CNT_W = 40,
     parameter int unsigned ROM_LATENCY = 4,
     // assertions checked by a proof, one bit each in the order of the list below
-    parameter logic [19:0] CHECK = '1,
+    parameter logic [20:0] CHECK = '1,
     localparam int unsigned NSEG = CFG.num_seg,
     localparam int unsigned NC = CFG.num_chains
 ) (
@@ -430,6 +430,31 @@ module cmb_lbist_props
     end
   end
 
+  // post, bounded by the sum of the bounds of the entries it fetches
+  cnt_t post_cnt_q;
+  cnt_t post_budget_q;
+  logic post_entry_q;
+  logic post_slow_q;
+  cnt_t post_budget;
+
+  assign post_budget = post_entry_q ? post_budget_q : cnt_t'(64);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_cnt_q <= '0;
+      post_budget_q <= '0;
+      post_entry_q <= 1'b0;
+      post_slow_q <= 1'b0;
+    end else if (!logic_ready_o) begin
+      post_cnt_q <= bump(post_cnt_q);
+      if (rom_rsp_i.valid && rsp_word == 3'd0) begin
+        post_budget_q <= post_budget_q + run_bound(rom_rsp_i.data, rsp_seg);
+        post_entry_q <= 1'b1;
+      end
+      if (rsp_slow) post_slow_q <= 1'b1;
+    end
+  end
+
   // properties, one expression each
   logic one_segment;
   logic outputs_in_test;
@@ -441,6 +466,7 @@ module cmb_lbist_props
   logic window_in_time;
   logic abort_in_time;
   logic returned;
+  logic post_in_time;
   logic strobes_per_capture;
   logic strobes_at_end;
   logic pulses_per_capture;
@@ -466,6 +492,7 @@ module cmb_lbist_props
   assign abort_in_time = !(abort_q || regs_out.abort) || run_over || abort_slow_q || rsp_slow ||
       abort_cnt <= abort_limit;
   assign returned = !(req_q && !qsc_req_o) || !iso_any;
+  assign post_in_time = logic_ready_o || post_slow_q || rsp_slow || post_cnt_q <= post_budget + cnt_t'(1);
 
   assign strobes_per_capture = !capture || capture_q || strobes_q == length;
   assign strobes_at_end = !((test_q != '0) && seg_test_o == '0) || test_aborted_q ||
@@ -510,6 +537,7 @@ module cmb_lbist_props
       if (CHECK[17]) p6_kept_until_ack : assert (kept_until_ack);
       if (CHECK[18]) p7_fifo_fits : assert (fifo_fits);
       if (CHECK[19]) p7_fifo_matches : assert (fifo_matches);
+      if (CHECK[20]) p3_post_in_time : assert (post_in_time);
     end
   end
 `else
@@ -561,6 +589,10 @@ module cmb_lbist_props
   p3_returned :
   assert property ($fell(qsc_req_o) |-> !iso_any)
   else $error("window returned with a segment isolated");
+
+  p3_post_in_time :
+  assert property (!logic_ready_o && !post_slow_q && !rsp_slow |-> post_cnt_q <= post_budget + cnt_t'(1))
+  else $error("POST still running after %0d cycles, bound %0d", post_cnt_q, post_budget + cnt_t'(1));
 
   // pattern shape
   p4_strobes_per_capture :

@@ -35,7 +35,7 @@ cover: smtbmc yices
 # one-expression form, and LBIST_CHECK picks the checker's assertions of the task
 segment: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=31 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
 handshake: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=196608 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
-post: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=65120 -G NO_SW=1 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
+post: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=1113696 -G NO_SW=1 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
 run: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=65248 -G NO_POST=1 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
 abort: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=256 -G NO_POST=1 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv
 dump: read_slang -D SYNTHESIS -D FORMAL -D LBIST_CHECK=786432 -G NO_POST=1 -G DUMP_ONLY=1 -G MAX_P=1 -G MAX_G=1 -G MAX_D=1 --top lbist_fv cmb_pkg.sv cmb_lbist_pkg.sv cmb_lbist_taps_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_qsc.sv cmb_lbist_ijtag.sv cmb_lbist_access.sv cmb_lbist_regs.sv cmb_lbist_sched.sv cmb_lbist_ctrl.sv cmb_lbist_seq.sv cmb_lbist_prpg.sv cmb_lbist_misr.sv cmb_lbist_dump.sv cmb_lbist_top.sv cmb_lbist_props.sv lbist_fv.sv

@@ -1,6 +1,6 @@
 // assertions of the task, one bit each as numbered in the checker
 `ifndef LBIST_CHECK
-`define LBIST_CHECK 20'hFFFFF
+`define LBIST_CHECK 21'h1FFFFF
 `endif
 
 module lbist_fv
@@ -154,7 +154,7 @@ module lbist_fv
         ctl.reserved == '0 && (!DUMP_ONLY || ctl.dump);
   endfunction
 
-  // rom: in order, at least one and at most ROM_LATENCY cycles after the request
+  // rom answers in order, one to ROM_LATENCY cycles after the request
   logic [7:0][2:0] rom_word_q;
   logic [7:0][1:0] rom_age_q;
   logic [3:0] rom_count_q;
@@ -189,7 +189,7 @@ module lbist_fv
   assign rom_rsp.err   = err_free;
   assign rom_rsp.data  = data_free;
 
-  // apb: requester side of the protocol, a write to CTRL is a start or an abort
+  // apb requester
   logic psel_q;
   logic penable_q;
   logic pready_q;
@@ -206,7 +206,7 @@ module lbist_fv
     pwdata_q  <= pwdata;
   end
 
-  // job scheduler: four-phase
+  // job scheduler, four-phase
   logic ack_q = 1'b0;
   logic req_q = 1'b0;
   logic post_en_q;
