@@ -186,9 +186,6 @@ module cmb_lbist_sched
   // results decided here: a time-out of the window, an abort or a time-out of a waiting software run
   always_comb begin
     job_result           = '0;
-    job_result.valid     = job_timeout;
-    job_result.origin    = job_origin_q;
-    job_result.outcome   = OUT_DEFERRED;
     job_result.seg       = job_sw ? job_seg_q : rot_q;
     job_result.entry     = job_sw ? job_entry_q : next_entry_q[rot_q];
     job_result.from_regs = job_from_regs_q;
