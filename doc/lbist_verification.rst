@@ -330,6 +330,96 @@ The following must be seen in a passing suite:
 * ``rst_ni`` at each step of a test and during POST, and TRST at each TCK
   phase of a dump read.
 
+Proofs
+------
+
+The proofs of the logic BIST run the whole of ``cmb_lbist_top`` in the small
+configuration (two segments of four chains, longest chains 8 and 5, ``R`` of
+4, a dump FIFO of four entries) under SymbiYosys. The harness
+``dv/formal/lbist/lbist_fv.sv`` drives the ports and the checker
+``dv/tb/cmb_lbist_props.sv`` states the properties. The checker is bound into
+``cmb_lbist_top`` in every top-level test as concurrent SVA, and the proofs
+compile it with ``FORMAL`` defined, which gives each property as one immediate
+assertion. A proof task selects its assertions with ``LBIST_CHECK``.
+
+The checker takes its reference from the ports and the register contents
+only: the ROM words of the entry in use, the entry registers, ``RUN_CFG``,
+``RUN_STATUS.BUSY``, ``STATUS.SLICE_BUSY``, the MISR state (``RUN_SIG``), the
+head of the dump FIFO (``DUMP_INFO``, ``DUMP0``) and the START, ABORT and POP
+commands as they act.
+
+The harness assumes the following environment:
+
+* ``rst_ni`` is low in the first cycle only, and the strap is constant;
+* the TAP is held in reset;
+* the ROM answers every request once, in order, one to four cycles after it,
+  with a free error flag and free data, except that word 0 has ``P`` of at
+  most 2, ``G`` of at most 2, ``D`` of at most 2 and its unused bits zero, and
+  the seed is not zero;
+* APB transfers follow the protocol, and writes go to ``CTRL``, ``RUN_CFG``,
+  ``EVENT``, ``SLICE_PERIOD`` (at most 15), ``QSC_TIMEOUT`` (at most 7),
+  ``SEG_EN``, ``ENTRY0`` to ``ENTRY2`` (word 0 with the limits of the ROM) and
+  ``DUMP_POP``;
+* the job scheduler keeps the four-phase protocol with free timing, and
+  ``seg_live_i`` and ``scan_out_i`` are free.
+
+.. table::
+
+   ===================== ======================================================= ==================== ======
+   proof                 property                                                engine, depth        time
+   ===================== ======================================================= ==================== ======
+   ``lbist:segment``     at most one segment isolated and in test mode,          abc pdr, unbounded   10 s
+                         ``seg_clk_en_o`` and ``seg_se_o`` only in test mode,
+                         ``seg_xb_o`` equals ``seg_iso_o``, no segment in reset
+                         outside a test after POST, test mode only under
+                         isolation
+   ``lbist:handshake``   a request rises only after the acknowledge was seen     abc pdr, unbounded   4 s
+                         low, and is never withdrawn before its acknowledge
+   ``lbist:post``        POST only (software silent): isolation through the      abc bmc3, 60 steps   224 s
+                         reset after a test, release only after a reset that
+                         follows the last test clock, exactly ``L`` strobes
+                         before every capture and at the end, ``C`` pulses
+                         per capture and ``P`` captures per test, the MISR
+                         equal to a reference that takes the masked, folded
+                         slice of every unload strobe and nothing else, no
+                         window returned with a segment isolated, no segment
+                         out of functional mode after POST without the
+                         acknowledge
+   ``lbist:run``         the same with POST off and free software: software      abc bmc3, 45 steps   257 s
+                         runs from the ROM and the entry registers, slices,
+                         aborts, time-outs, and the window bound
+   ``lbist:abort``       after an abort the run ends within the abort bound      abc bmc3, 45 steps   130 s
+   ``lbist:dump``        software runs of dump entries only, ``P``, ``G`` and    abc bmc3, 44 steps   173 s
+                         ``D`` of 1: the FIFO never holds more than its depth,
+                         and its head equals a reference FIFO of the slices and
+                         indices of the last unload, popped by the pops
+   ``lbist:cover``       the dump set-up reaches a window, an abort under        smtbmc, 50 steps     164 s
+                         isolation, a capture, the end of a test, a full FIFO,
+                         the release and a pop of index 3
+   ===================== ======================================================= ==================== ======
+
+The window bound is ``P*(L*D+2G+C) + L*D + 2G + 64`` cycles from the first
+cycle in which the acknowledge is high to the fall of the request, for every
+window of a slice or a software run that is not a dump run, with ``P``, ``D``,
+``G`` and ``C`` of the entry fetched in that window (or of the entry
+registers) and ``L`` of its segment. The abort bound is
+``max(2G + C + D + R + 4, 12)`` cycles from the cycle in which an abort acts
+until ``RUN_STATUS.BUSY`` has fallen and the window is released, also for a
+dump run stalled in its unload. Both bounds are checked only while the ROM has
+answered within four cycles, as the fixed cost of a test assumes. POST is
+bounded by the sum of the bounds of the entries that it fetches, counted from
+the release of ``rst_ni`` to the rise of ``logic_ready_o``.
+
+The unbounded proofs use pdr without its anytime schedule. Isolation through
+the reset, the release rule, the pattern shape, the MISR, the dump FIFO, the
+window of a test and both run-time bounds did not finish under pdr on the
+whole block (isolation through the reset, the release rule and the window of
+a test were tried for five minutes, the others for two), so they are
+bounded. A test of POST ends with the fall of its isolation at step 43, a
+software run reaches its first capture at step 31 and the dump FIFO is full at
+step 41, so the depths reach one whole test and the first stalls and pops of a
+dump unload, but not a second pattern of a software run.
+
 Running
 -------
 
