@@ -201,6 +201,7 @@ module cmb_lbist_access
       eng_hold_q
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) eng_load |-> eng_armed_q && !eng_ack_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(eng_armed_q && eng_ack_q));
   assert property (@(posedge tck_i) disable iff (!trst_ni) $rose(
       snap_req_q
   ) |-> $past(

@@ -574,6 +574,10 @@ module cmb_lbist_ctrl
   a_test_isolated :
   assert property ((seg_test_o & ~seg_iso_o) == '0);
 
+  a_compared_isolated :
+  assert property (result_o.valid && result_o.outcome inside {OUT_PASS, OUT_FAIL}
+                   |-> result_o.isolated);
+
   a_reset_isolated :
   assert property ((~seg_rst_no & ~hold_q & ~seg_iso_o) == '0);
 
