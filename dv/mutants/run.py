@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -191,6 +192,14 @@ def prepare(args, name, row=None):
         with open(target, "w") as handle:
             handle.write("\n".join(lines))
     return folder
+
+
+def base_folder(test):
+    """Folder name of an unmutated run, short even for a long list of cases."""
+    slug = re.sub(r"\W+", "_", test)
+    if len(slug) > 60:
+        slug = slug[:40] + "_" + hashlib.sha256(test.encode()).hexdigest()[:10]
+    return "base_" + slug
 
 
 def simulate_case(args, folder, case):
@@ -396,7 +405,7 @@ def main():
 
     def run_base(test):
         local = argparse.Namespace(**{**vars(args), "timeout": base_timeout})
-        return test, simulate(local, prepare(local, "base_" + test), test)
+        return test, simulate(local, prepare(local, base_folder(test)), test)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for test, outcome in pool.map(run_base, tests):
