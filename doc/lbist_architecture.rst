@@ -125,3 +125,32 @@ it has seen the request low since its reset, and whose TCK half drops a
 pending request while the target is not ready. An ``rst_ni`` pulse in the
 middle of a snapshot therefore can neither change the held word under the
 TCK half's copy nor leave that half waiting.
+
+Timing and layout
+-----------------
+
+Every output to the segments, ``scan_in_o`` included, comes straight from a
+flop, and the scan-out bits go through the segment select straight into the
+scan-out register, so the engine keeps most of the cycle for its own scan
+trees and clock gates (the budgets and their reasons are in the block SDC).
+The longest paths inside the block are the legality check of an entry word
+from the ROM, and the late quiesce acknowledge into the run result, which the
+register file takes only for its run status while the records and error
+outputs follow the run control's registered result.
+
+.. table::
+
+   ====================================== ==================================== ===============
+   figure                                 value                                make target
+   ====================================== ==================================== ===============
+   cells, registers after synthesis       7,715 cells, 1,913 registers         ``make synth``
+   worst setup slack, slow corner, before +175.2 ps on ``clk_i``               ``make synth``
+   layout
+   layout, slow corner                    setup +373.0 ps, hold +44.0 ps       ``make pnr``
+   layout, fast corner                    setup +490.4 ps, hold +28.0 ps       ``make pnr``
+   layout size                            9,007 cells with taps, 1,313.2 um2   ``make pnr``
+   ====================================== ==================================== ===============
+
+The layout has no unrouted net and no router DRC violation, and the routed
+netlist is proved equal to the RTL. The worst path after layout runs from
+the isolation register of segment 3 to its port, inside the port's budget.

@@ -1,6 +1,7 @@
 # Colesberg-MBIST
 
-Release 1.0.
+Release 1.1: the memory BIST of release 1.0 and its first companion, the
+logic BIST controller of the same engine.
 
 Colesberg-MBIST is the in-system memory self-test and repair controller of one
 hardware DEFLATE engine. It sits between the engine and its 24 SRAM macros
@@ -79,19 +80,90 @@ The ports and registers are specified in `doc/interface.rst`, the design in
 `doc/architecture.rst`, the test plan in `doc/verification.rst` and the review
 of the plan in `doc/design_review.rst`.
 
+## Logic BIST controller
+
+`cmb_lbist_top` runs pseudo-random scan tests on the logic of the same
+DEFLATE engine, one segment at a time: at power-on before the engine takes
+its first job, and in the field one short slice at a time between jobs. It is
+a block of its own, with its own file list (`rtl/cmb_lbist_top.f`), register
+header (`include/cmb_lbist_regs.h`) and documents, and it needs nothing of the
+memory BIST beyond the library units it reuses (TAP controller, clock-crossing
+bridge, synchronizer and quiesce handshake unit).
+
+```
+     APB4       TAP (TCK)      test-data ROM       quiesce, live       errors
+      |             |                |                   |                ^
++-----v------+ +----v-------+  +-----v------+     +------v-------+   +----+------+
+| u_regs     |<| u_access   |  | u_ctrl     |<----| u_sched      |-->| lbist_err,|
+| registers, | | TAP, SIBs, |  | fetch,     |     | POST, slices,|   | eng_fence,|
+| records    | | bridge     |  | isolate,   |     | quiesce,     |   | irq       |
++-----^------+ +------------+  | release    |     | rotation     |   +-----------+
+      |                        +--+-------+-+     +--------------+
+      | dump head                 | cmd   | seg_test/xb/iso/rst
++-----+-----+  +---------------+  |  +----v-----+
+| u_dump    |<-| u_misr        |<-+->| u_seq    |--> seg_se, seg_clk_en
+| 4 slices  |  | select, mask, |     | gaps,    |
++-----------+  | fold, MISR,   |     | strobes, |      +---------+
+               | compare       |     | captures |----->| u_prpg  |--> scan_in_o
+               +-------^-------+     +----------+ step | LFSR,   |
+                       |                               | phase   |
+               scan_out_i[seg][chain]                  | shifter |
+                                                       +---------+
+```
+
+- Four segments of 32 scan chains in the default configuration, longest
+  chains of 896, 768, 1,024 and 544 cells given in the configuration, so
+  every test shifts exactly the segment's length. At most one segment is
+  under test.
+- 32-bit PRPG (x^32+x^22+x^2+x+1) stepped once per strobe, with a phase
+  shifter of at most 19 taps a chain that gives chain `c` the sequence of
+  chain 0 `c*2^26` steps later, registered into `scan_in_o`. The taps are a
+  constant table made by `rtl/cmb_lbist_taps.py`.
+- Chain mask before compaction, fold of more chains than MISR inputs, and a
+  32-bit MISR (CRC-32 polynomial, 32 to 64 bits by configuration) with a
+  registered signature compare.
+- Shift at `clk_i` divided by 1, 2, 4 or 8, scan-enable gaps of 1 to 7
+  cycles, one capture pulse (stuck-at) or two at speed (launch-off-capture).
+  A pattern takes exactly `L*D+2G+C` cycles.
+- Isolate, test, reset and release sequence per segment: the segment is
+  never released with test state in its cells, and a segment held in reset
+  at POST is released inside its test after its clocks are gated.
+- Entries (seed, pattern count, mode, divider, gap, mask, signature) from a
+  test-data ROM, pipelined six words an entry, or from entry registers.
+  Illegal or unreadable entries and empty lists give NOT_RUN.
+- POST over every segment under the `lbist_post_en_i` strap with the next
+  entry fetched while a test runs, then `logic_ready_o`. Slices after POST
+  inside windows of the memory BIST's four-phase quiesce handshake, in
+  rotation over enabled segments, skipping segments that hold a continued
+  job's state, with deferral counting.
+- Outcomes PASS, FAIL, NOT_RUN, ABORTED and DEFERRED. A run-status register
+  cleared at each start, per-segment records written only by executed tests,
+  sticky `lbist_err_o` and `eng_fence_o` raised again by every FAIL or
+  NOT_RUN, events and `irq_o`. Software aborts at every step.
+- Dump runs into a four-entry FIFO read without popping, with slice
+  indices, and a stall that never drops a slice.
+- APB4 register file with one wait state and TAP with its own IDCODE
+  (32'h1CB1_0001) and instruction code, a two-SIB network and the memory
+  BIST's bridge.
+
+The ports and registers are specified in `doc/lbist_interface.rst`, the
+design in `doc/lbist_architecture.rst`, the phase-shifter table in
+`doc/lbist_taps.rst`, the test plan in `doc/lbist_verification.rst`, and the
+review rows LR-01 to LR-16 in `doc/design_review.rst`.
+
 ## Running
 
 ```
 make ci        # lint, elab, test, coverage, formal and mutants, as the CI runs them
-make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small and cmb_collar_hist
-make test      # unit, top-level, JTAG and analyzer tests in both simulators
+make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small, cmb_collar_hist and cmb_lbist_top
+make test      # unit, top-level, JTAG and analyzer tests of both blocks in both simulators
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
-make coverage  # top-level tests in Verilator with line, branch and cover-point coverage
-make formal    # SymbiYosys proofs
+make coverage  # top-level tests of each block in Verilator with line, branch and cover-point coverage
+make formal    # SymbiYosys proofs of both blocks
 make mutants   # the mutation table
-make synth     # full design at 480 MHz, ASAP7 slow corner (outside CI)
-make pnr       # layout of cmb_top_small and cmb_collar_hist, then routed-netlist equivalence (outside CI)
-make netlist   # synthesized cmb_top_small: equivalence, small top-level tests, reset from X (outside CI)
+make synth     # cmb_top and cmb_lbist_top at 480 MHz, ASAP7 slow corner (outside CI)
+make pnr       # layout of cmb_top_small, cmb_collar_hist and cmb_lbist_top, then routed-netlist equivalence (outside CI)
+make netlist   # synthesized cmb_top_small and cmb_lbist_top: equivalence, top-level tests, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
@@ -100,13 +172,15 @@ four lanes side by side, the top-level Verilator runs are made once, by
 `make coverage`, and the runner prints each step's wall time at the end. The
 tools behind each step are bound in `tools/` (see `tools/README.rst`).
 
-The full design (about 153,000 cells) is past the 40,000 cells above which
-the layout is taken at reduced sizes or unit by unit. `make pnr` therefore
-lays out two designs from one configuration and one SDC (`syn/config.mk`,
-`syn/cmb.sdc`): `cmb_top_small`, the whole controller at the small
-configuration, and `cmb_collar_hist`, one full-size history collar, which
-carries the engine's functional paths at 480 MHz and is placed sixteen times
-in the block. Each routed netlist is then proved equal to its RTL.
+The full memory BIST (about 153,000 cells) is past the 40,000 cells above
+which the layout is taken at reduced sizes or unit by unit. `make pnr`
+therefore lays out three designs from one configuration and one SDC
+(`syn/config.mk`, `syn/cmb.sdc`), chosen by the make variable `DESIGNS`:
+`cmb_top_small`, the whole memory BIST at the small configuration,
+`cmb_collar_hist`, one full-size history collar, which carries the engine's
+functional paths at 480 MHz and is placed sixteen times in the block, and
+`cmb_lbist_top`, the whole logic BIST at its default configuration. Each
+routed netlist is then proved equal to its RTL.
 
 ## Measured results
 
@@ -129,6 +203,23 @@ in the block. Each routed netlist is then proved equal to its RTL.
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
 | CI run on 8 cores (`.ci/run`) | aim of half an hour | 33 min 51 s, all steps passing (test 1,991 s, coverage 1,658 s, formal 1,060 s, mutants 368 s, side by side) | `.ci/run` |
+
+### Logic BIST
+
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| pattern period, every divider and both capture modes | exactly `L*D+2G+C` cycles | exact in all 16 measured combinations | `make test` (`lbist_period`) |
+| fixed cost of one test beyond its patterns, in POST, slices and software runs, ROM answering within four cycles | at most `L*D+2G+64` cycles | every measured test within it, at least 29 cycles to spare (default POST, segment 0: 933 of 962) | `make test` (`lbist_fixed_cost`, `lbist_fixed_cost_short`, `lbist_mixed_slices`, `lbist_post_full`) |
+| signatures and verdicts against the reference model, 200 random cases with and without one injected fault | every case agrees | 200 of 200 (120 small, 80 mixed configuration) | `make test` (`lbist_random`, `lbist_random_mixed`) |
+| MISR width | at least 32 bits | 32 bits | configuration |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +175.2 ps (`clk_i`), 7,715 cells, 1,913 registers | `make synth` |
+| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +373.0 ps (slow) and +490.4 ps (fast), hold +44.0 ps and +28.0 ps, no unrouted net, no DRC violation, 9,007 cells | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 3 s | `make pnr` |
+| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 4 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
+| line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
+| test plan cover points | all | 62 of 62 | `make coverage` |
+| proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
+| mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 
 ## Known issues
 
@@ -170,3 +261,26 @@ their aim:
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
+- The memory BIST's bridge can copy a status snapshot that changed under the
+  copy when an `rst_ni` pulse shorter than the synchronizer round trip meets
+  a snapshot in flight (bits 10:3 of its status segment, which the next
+  snapshot corrects). A logic BIST test found it through the bridge's own
+  assertion. The logic BIST takes its status through a snapshot of its own
+  and is not affected. The bridge is unchanged.
+
+Logic BIST:
+
+- Five of its seven proofs are bounded (44 to 60 steps), because they did
+  not finish unbounded on the whole block. The depths reach one whole test
+  and the first stalls and pops of a dump unload, but not a second pattern of
+  a software run.
+- The fixed-cost bound of `L*D+2G+64` cycles holds for segment resets of up
+  to 16 cycles, which every shipped configuration has. Longer resets are
+  bound by `L*D+G+R+48`, and dump runs by the reads.
+- The longest entry (65,535 patterns) was checked against the model outside
+  the suite only. The random start of the two-state runs covers the block,
+  not the segment models.
+- The segment and scan port budgets (70% and 60% of the cycle to the engine)
+  are not checked against a real engine's scan trees, and the segment model
+  stands in for the engine, so no figure here speaks of fault coverage of
+  the engine's logic.
