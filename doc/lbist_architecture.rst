@@ -133,10 +133,11 @@ Every output to the segments, ``scan_in_o`` included, comes straight from a
 flop, and the scan-out bits go through the segment select straight into the
 scan-out register, so the engine keeps most of the cycle for its own scan
 trees and clock gates (the budgets and their reasons are in the block SDC).
-The longest paths inside the block are the legality check of an entry word
-from the ROM, and the late quiesce acknowledge into the run result, which the
-register file takes only for its run status while the records and error
-outputs follow the run control's registered result.
+The worst path before layout runs from the run control's state to the
+register file's segment records. The quiesce acknowledge reaches the run
+result in its own cycle, because a time-out is decided in its expiring
+cycle, so the register file takes that result only for its run status, and
+the records and error outputs follow the run control's registered result.
 
 .. table::
 
