@@ -420,6 +420,30 @@ software run reaches its first capture at step 31 and the dump FIFO is full at
 step 41, so the depths reach one whole test and the first stalls and pops of a
 dump unload, but not a second pattern of a software run.
 
+Mutants
+-------
+
+Thirty one-line faults of the logic BIST, rows ``m39`` to ``m68`` of the one
+mutation table (``dv/mutants/mutants.tsv``), were drawn with
+``dv/mutants/draw.py`` over its units in proportion to their logic lines,
+half of them in control logic: one in the PRPG, one in the MISR, four in the
+sequencer and dump FIFO, eight in the run control, six in the scheduler and
+ten in the register file and access. Each is applied to a copy of the
+sources and run against its test, which is the unit testbench of the
+datapath (``tb_lbist_seq``), the unit testbench of the run control and
+scheduler (``tb_lbist_ctrl``) or a list of top-level cases. The first run
+left five survivors. Three of them were caught by top-level cases that check
+the status registers, the POST result and the records of dump runs, and
+their rows name those cases. For two, two assertions were added to the RTL
+that state invariants the faults break: a test that reaches the compare was
+isolated, and the status snapshot's armed and acknowledged states exclude
+each other. Of the remaining rows, ``m68`` (an elaboration check) is proved
+equivalent, and ``m55``, the reset value of a response register that every
+access overwrites before it is seen, is waived with its reason. All 30 rows
+run in CI, with 28 killed, one proved equivalent and one waived. The table
+was first run before it was committed, and no row was removed or drawn
+again after that run.
+
 Running
 -------
 
