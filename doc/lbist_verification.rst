@@ -432,14 +432,15 @@ ten in the register file and access. Each is applied to a copy of the
 sources and run against its test, which is the unit testbench of the
 datapath (``tb_lbist_seq``), the unit testbench of the run control and
 scheduler (``tb_lbist_ctrl``) or a list of top-level cases. The first run
-left five survivors. Three of them were caught by top-level cases that check
-the status registers, the POST result and the records of dump runs, and
-their rows name those cases. For two, two assertions were added to the RTL
-that state invariants the faults break: a test that reaches the compare was
-isolated, and the status snapshot's armed and acknowledged states exclude
-each other. Of the remaining rows, ``m68`` (an elaboration check) is proved
-equivalent, and ``m55``, the reset value of a response register that every
-access overwrites before it is seen, is waived with its reason. All 30 rows
+left five survivors. Two of them (``m58``, ``m60``) are caught by top-level
+cases that read ``STATUS`` and ``POST_RESULT``, and their rows name those
+cases. Two more (``m45``, ``m49``) break invariants that two assertions now
+state in the RTL: a test that reaches the compare was isolated, and the
+status snapshot's armed and acknowledged states exclude each other. The row
+of ``m49`` names the dump cases in which its fault shows. The fifth,
+``m55``, the reset value of a response register that every access
+overwrites before it is seen, is waived with its reason, and ``m68``, an
+elaboration check, is proved equivalent. All 30 rows
 run in CI, with 28 killed, one proved equivalent and one waived. The table
 was first run before it was committed, and no row was removed or drawn
 again after that run.
