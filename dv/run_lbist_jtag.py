@@ -13,7 +13,8 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 import cmb_lbist_model as lm  # noqa: E402
 
 FILELIST = "dv/jtag/tb_lbist_jtag.f"
-HARNESS = "dv/jtag/lbist_harness.cpp"
+# the memory BIST's harness serves this testbench too, under the class name it expects
+HARNESS = "dv/jtag/harness.cpp"
 SCRIPT = "dv/jtag/lbist_test.tcl"
 CONFIG = "small"
 
@@ -114,7 +115,7 @@ def build(args, out):
         "--cc", "--exe", "--build", "-O2", "-j", str(args.jobs), "--assert",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-initial", "unique",
         "--x-assign", "unique", "-Mdir", os.path.join(out, "obj"), "-o", "vtb_lbist_jtag",
-        "-f", args.filelist, "--top", "tb_lbist_jtag", HARNESS]
+        "-f", args.filelist, "--top", "tb_lbist_jtag", "--prefix", "Vtb_jtag", HARNESS]
     with open(os.path.join(out, "build.log"), "w") as log:
         try:
             result = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
