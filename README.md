@@ -202,7 +202,7 @@ routed netlist is then proved equal to its RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`) | aim of half an hour | 33 min 51 s, all steps passing (test 1,991 s, coverage 1,658 s, formal 1,060 s, mutants 368 s, side by side) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), both blocks | aim of half an hour | 24 min 58 s, all steps passing (test 1,318 s, coverage 1,033 s, formal 1,498 s, mutants 361 s, side by side) | `.ci/run` |
 
 ### Logic BIST
 
@@ -220,21 +220,21 @@ routed netlist is then proved equal to its RTL.
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
 | mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| the logic BIST's share of the CI run above | not set | top-level suites 67 s (simulator of record) and 226 s (Verilator), JTAG test 68 s, model checks 4 s, coverage 54 s, proofs 811 s, each beside the memory BIST's runs of its step | `.ci/run` |
 
 ## Known issues
 
 No test is known to fail. The checks below are skipped, limited or over
 their aim:
 
-- The bridge liveness proof runs in CI but took 827 s and 873 s there in two
-  runs, over the five minutes aimed at for one proof. Narrower counters and a
-  shorter bound on the target did not make it faster. Turning off the prover's restart schedule
-  took it from 1,545 s to 469 s when run alone on a loaded machine, and the
-  formal lane still ends well before the test lane.
-- A CI run takes about 34 minutes on 8 cores, over the half hour aimed at.
-  The lane of lint, elab and test is the longest (2,031 s), with the
-  top-level suite in the simulator of record and the unit builds under
-  Verilator, and coverage runs beside it for 1,658 s.
+- The bridge liveness proof runs in CI but took 827 s, 873 s and 580 s there
+  in three runs, over the five minutes aimed at for one proof. Narrower
+  counters and a shorter bound on the target did not make it faster. Turning
+  off the prover's restart schedule took it from 1,545 s to 469 s when run
+  alone on a loaded machine.
+- The formal lane, which runs its proofs one after another on one core, is
+  the longest lane of a CI run (1,498 s, of which 811 s are the logic BIST's
+  proofs). The lane of lint, elab and test took 1,318 s beside it.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - Coverage is measured on the top-level tests only. The unit testbenches would
