@@ -964,10 +964,11 @@ The whole of ``make ci`` was not timed there. On a clean clone on an idle
 8-core machine ``.ci/run`` took 33 minutes 51 seconds, with ``test`` at
 1,991 s, ``coverage`` at 1,658 s, ``formal`` at 1,060 s (``bridge:live``
 873 s) and ``mutants`` at 368 s. Since the logic BIST joined the same steps,
-a clean-clone ``.ci/run`` on the 8-core machine with no other work took 24
-minutes 58 seconds, with ``test`` at 1,318 s, ``coverage`` at 1,033 s,
+a clean-clone ``.ci/run`` on the 8-core machine with little other work took
+24 minutes 58 seconds, with ``test`` at 1,318 s, ``coverage`` at 1,033 s,
 ``formal`` at 1,498 s (``bridge:live`` 580 s, the logic BIST's proofs 811 s)
-and ``mutants`` at 361 s. The logic BIST's own parts are given in its test
+and ``mutants`` at 361 s, and a second one 28 minutes 41 seconds, with
+``formal`` at 1,721 s. The logic BIST's own parts are given in its test
 plan and in the README.
 
 .. table::

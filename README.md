@@ -202,7 +202,7 @@ routed netlist is then proved equal to its RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`), both blocks | aim of half an hour | 24 min 58 s, all steps passing (test 1,318 s, coverage 1,033 s, formal 1,498 s, mutants 361 s, side by side) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), both blocks | aim of half an hour | 24 min 58 s and 28 min 41 s in two runs, all steps passing (second run: test 1,455 s, coverage 1,060 s, formal 1,721 s, mutants 336 s, side by side) | `.ci/run` |
 
 ### Logic BIST
 
@@ -220,7 +220,7 @@ routed netlist is then proved equal to its RTL.
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
 | mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| the logic BIST's share of the CI run above | not set | top-level suites 67 s (simulator of record) and 226 s (Verilator), JTAG test 68 s, model checks 4 s, coverage 54 s, proofs 811 s, each beside the memory BIST's runs of its step | `.ci/run` |
+| the logic BIST's share of a CI run (first run) | not set | top-level suites 67 s (simulator of record) and 226 s (Verilator), JTAG test 68 s, model checks 4 s, coverage 54 s, proofs 811 s, each beside the memory BIST's runs of its step | `.ci/run` |
 
 ## Known issues
 
@@ -233,8 +233,9 @@ their aim:
   off the prover's restart schedule took it from 1,545 s to 469 s when run
   alone on a loaded machine.
 - The formal lane, which runs its proofs one after another on one core, is
-  the longest lane of a CI run (1,498 s, of which 811 s are the logic BIST's
-  proofs). The lane of lint, elab and test took 1,318 s beside it.
+  the longest lane of a CI run (1,498 s and 1,721 s in two runs, of which 811 s
+  and 1,040 s were the logic BIST's proofs). The lane of lint, elab and test
+  took 1,318 s and 1,455 s beside it.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - Coverage is measured on the top-level tests only. The unit testbenches would
