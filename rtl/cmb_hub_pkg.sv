@@ -178,7 +178,7 @@ package cmb_hub_pkg;
   // register file outputs: commands and settings
   typedef struct packed {
     logic                          collect;
-    logic                          program;
+    logic                          prog;
     logic                          reload;
     logic                          abort;
     logic [MAX_ENG-1:0]            collect_mask;

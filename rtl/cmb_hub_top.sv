@@ -229,7 +229,7 @@ module cmb_hub_top
   ) u_fuse (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .program_i      (regs_out.program),
+      .prog_i         (regs_out.prog),
       .reload_i       (regs_out.reload),
       .abort_i        (regs_out.abort),
       .dirty_i        (dirty),
@@ -296,7 +296,7 @@ module cmb_hub_top
       .period_we_i    (regs_out.period_we),
       .ready_i        (fuse_ready),
       .other_busy_i   (fuse_busy),
-      .cmd_write_i    (regs_out.program | regs_out.reload),
+      .cmd_write_i    (regs_out.prog | regs_out.reload),
       .eng_rst_ni     (eng_rst_ni),
       .held_i         (held),
       .ebus_req_o     (collect_req),
