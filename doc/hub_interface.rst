@@ -453,7 +453,7 @@ Program
 PROGRAM appends one record for every DIRTY store word, in store order. For
 each word, starting at the next free pair:
 
-1. If fewer than two fuse words are left after ``FUSE_NEXT``, raise
+1. If ``FUSE_NEXT`` equals ``fuse_words`` (no free pair is left), raise
    ``FUSE_FULL`` and end the command.
 2. Read both words of the pair. If either is not zero or reads with an error,
    pass over the pair (``FUSE_NEXT`` advances by 2) and go back to step 1.
@@ -527,8 +527,8 @@ The register file answers on APB and through the bridge. An access that meets
 one from the other port in the same cycle is served after it, APB first, with
 the same rules for both. A hub register access takes one wait state
 (``pready_o`` rises in the second cycle of the access phase). A store window
-access takes up to 12 more, and a pass-through access takes the engine bus
-transfer.
+access waits for the store, at most 24 cycles in all for a write, which reads
+the word first, and a pass-through access takes the engine bus transfer.
 
 .. table::
 
@@ -559,8 +559,10 @@ transfer.
    + 4m                                     fuse word layout
    ============== ================== ====== ==================================================
 
-``STATUS.BUSY`` covers the load too: READY low with LOADING set means the
-store is loading, BUSY with CMD 3 that the load is a RELOAD.
+LOADING is set during the load at the release of ``rst_ni`` and during a
+RELOAD. BUSY is set while COLLECT, PROGRAM or RELOAD runs, so the load after
+a reset shows LOADING with BUSY clear and CMD 0, and a RELOAD shows both with
+CMD 3.
 
 .. table::
 
@@ -574,7 +576,7 @@ store is loading, BUSY with CMD 3 that the load is a RELOAD.
    4     CHANGED          a collect wrote a store word
    5     PROG_DONE        a PROGRAM ended
    6     PROG_FAIL        a record failed twice
-   7     FUSE_FULL        PROGRAM found fewer than two free words
+   7     FUSE_FULL        PROGRAM found no free pair
    8     PARITY_ERR       a store word had a parity error
    9     CMD_REJECT       an access was refused
    10    LINK_REFUSED     a link was refused
