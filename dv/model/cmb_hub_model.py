@@ -1,0 +1,803 @@
+import argparse
+import sys
+from dataclasses import dataclass, field
+
+
+class ModelError(Exception):
+    """The model cannot predict the result the test asks for."""
+
+
+@dataclass(frozen=True)
+class Config:
+    neng: int = 8
+    nchild: int = 3
+    fuse_words: int = 256
+    idcode: int = 0x1CB2_0001
+
+    @property
+    def nport(self):
+        return 2 * self.neng + self.nchild
+
+    @property
+    def nword(self):
+        return MACROS * self.neng
+
+    @property
+    def fuse_addr_w(self):
+        return self.fuse_words.bit_length() - 1
+
+
+MACROS = 24
+
+CONFIGS = {
+    "default": Config(),
+    "small": Config(2, 1, 16),
+}
+
+
+def ones(width):
+    return (1 << width) - 1
+
+
+def bit_count(value):
+    return bin(value).count("1")
+
+
+# register map
+ID = 0x000
+CTRL = 0x004
+COLLECT_MASK = 0x008
+COLLECT_PERIOD = 0x00C
+STATUS = 0x010
+EVENT = 0x014
+IRQ_EN = 0x018
+FUSE_NEXT = 0x01C
+LOAD_ERR_CNT = 0x020
+ERR = 0x024
+LINK = 0x028
+STORE0 = 0x400
+ENGINE_WINDOW = 0x1000
+
+
+def DIRTY(e):
+    return 0x040 + 4 * e
+
+
+def HELD(e):
+    return 0x060 + 4 * e
+
+
+def UNREP(e):
+    return 0x080 + 4 * e
+
+
+def STORE(e, m):
+    return STORE0 + 0x80 * e + 4 * m
+
+
+def ENGINE_REG(e, offset):
+    return ENGINE_WINDOW * (e + 1) + offset
+
+
+ID_VALUE = 0x4855_4201
+
+# CTRL commands
+COLLECT = 1 << 0
+PROGRAM = 1 << 1
+RELOAD = 1 << 2
+ABORT = 1 << 3
+
+# STATUS fields and CMD codes
+ST_READY = 1 << 0
+ST_BUSY = 1 << 1
+ST_LOADING = 1 << 4
+ST_PERIODIC = 1 << 5
+ST_HUB_ERR = 1 << 6
+CMD_NONE, CMD_COLLECT, CMD_PROGRAM, CMD_RELOAD = range(4)
+CMD_CODES = {COLLECT: CMD_COLLECT, PROGRAM: CMD_PROGRAM, RELOAD: CMD_RELOAD}
+
+# EVENT bits
+EVENT_NAMES = ("LOAD_DONE", "LOAD_ERR", "COLLECT_DONE", "COLLECT_ERR", "CHANGED", "PROG_DONE",
+               "PROG_FAIL", "FUSE_FULL", "PARITY_ERR", "CMD_REJECT", "LINK_REFUSED",
+               "LINK_LOST")
+(EV_LOAD_DONE, EV_LOAD_ERR, EV_COLLECT_DONE, EV_COLLECT_ERR, EV_CHANGED, EV_PROG_DONE,
+ EV_PROG_FAIL, EV_FUSE_FULL, EV_PARITY_ERR, EV_CMD_REJECT, EV_LINK_REFUSED,
+ EV_LINK_LOST) = (1 << bit for bit in range(12))
+EVENT_MASK = ones(12)
+
+# engine registers the collector reads
+ENG_STATUS = 0x00C
+ENG_REPAIR0 = 0x180
+ENG_ORIGIN0 = 0x480
+ENG_MEM_READY = 1 << 2
+ORIGIN_PENDING = 1 << 4
+ORIGIN_UNREPAIRABLE = 1 << 5
+
+
+def ENG_REPAIR(m):
+    return ENG_REPAIR0 + 4 * m
+
+
+def ENG_ORIGIN(m):
+    return ENG_ORIGIN0 + 4 * m
+
+
+# record header
+MARKER = 0xC000_0000
+VOID = 0x2000_0000
+RESERVED = 0x1FFF_0000
+CRC_POLY = 0x07
+CRC_INIT = 0xFF
+
+
+# crc-8, msb first
+def crc8_bits(value, width, crc=CRC_INIT):
+    for bit in range(width - 1, -1, -1):
+        feedback = (crc >> 7 & 1) ^ (value >> bit & 1)
+        crc = crc << 1 & 0xFF
+        if feedback:
+            crc ^= CRC_POLY
+    return crc
+
+
+def _crc8_table():
+    table = []
+    for byte in range(256):
+        crc = byte
+        for _ in range(8):
+            crc = (crc << 1 ^ CRC_POLY if crc & 0x80 else crc << 1) & 0xFF
+        table.append(crc)
+    return table
+
+
+CRC8_TABLE = _crc8_table()
+
+
+def crc8_bytes(data, crc=CRC_INIT):
+    for byte in data:
+        crc = CRC8_TABLE[crc ^ byte]
+    return crc
+
+
+def crc_message(header, word):
+    """The 56 bits the CRC covers, as one integer."""
+    return (header & ~(MARKER | VOID) & 0xFFFF_FFFF) >> 8 << 32 | word & 0xFFFF_FFFF
+
+
+def record_crc(engine, macro, word, reserved=0):
+    header = (reserved & 0x1FFF) << 16 | (engine & 7) << 13 | (macro & 0x1F) << 8
+    return crc8_bytes(crc_message(header, word).to_bytes(7, "big"))
+
+
+def record_crc_bitwise(engine, macro, word, reserved=0):
+    header = (reserved & 0x1FFF) << 16 | (engine & 7) << 13 | (macro & 0x1F) << 8
+    return crc8_bits(crc_message(header, word), 56)
+
+
+@dataclass
+class Record:
+    engine: int
+    macro: int
+    word: int
+    marker: int = 3
+    void: bool = False
+    reserved: int = 0
+    crc: int = None
+
+    def __post_init__(self):
+        if self.crc is None:
+            self.crc = record_crc(self.engine, self.macro, self.word, self.reserved)
+
+    def header(self):
+        return ((self.marker & 3) << 30 | int(self.void) << 29 | (self.reserved & 0x1FFF) << 16
+                | (self.engine & 7) << 13 | (self.macro & 0x1F) << 8 | self.crc & 0xFF)
+
+    def body(self):
+        """Header without its marker, as step 4 of PROGRAM writes it."""
+        return self.header() & ~MARKER
+
+    def words(self):
+        return [self.header(), self.word & 0xFFFF_FFFF]
+
+    @classmethod
+    def decode(cls, header, word):
+        return cls(engine=header >> 13 & 7, macro=header >> 8 & 0x1F, word=word,
+                   marker=header >> 30 & 3, void=bool(header >> 29 & 1),
+                   reserved=header >> 16 & 0x1FFF, crc=header & 0xFF)
+
+    def crc_ok(self):
+        return self.crc == record_crc(self.engine, self.macro, self.word, self.reserved)
+
+
+# pair classes
+BLANK = "blank"
+VOIDED = "void"
+VALID = "valid"
+BAD = "bad"
+
+
+def classify(cfg, header, header_err, word, word_err):
+    if not header_err and not word_err and header == 0 and word == 0:
+        return BLANK
+    if not header_err and header & VOID:
+        return VOIDED
+    record = Record.decode(header, word)
+    if (not header_err and not word_err and record.marker == 3 and record.reserved == 0
+            and record.crc_ok() and record.engine < cfg.neng and record.macro < MACROS):
+        return VALID
+    return BAD
+
+
+def image_of(cfg, records, pairs=None):
+    """Fuse image with the records (Record or (header, word)) from pair 0 on."""
+    image = [0] * cfg.fuse_words
+    for pair, record in enumerate(records) if pairs is None else zip(pairs, records):
+        words = record.words() if isinstance(record, Record) else list(record)
+        image[2 * pair], image[2 * pair + 1] = words
+    return image
+
+
+# fuse array
+class FuseArray:
+    """Programs by OR. Read and program errors are taken from lists that tests fill:
+    read_errors and program_errors hold [address, count] entries that fail the next
+    count operations on that address, and read_error_at and program_error_at hold the
+    sequence numbers (from 0) of operations that fail."""
+
+    def __init__(self, cfg, image=None):
+        self.cfg = cfg
+        self.words = list(image) if image is not None else [0] * cfg.fuse_words
+        if len(self.words) != cfg.fuse_words:
+            raise ModelError("fuse image does not match fuse_words")
+        self.unblowable = {}
+        self.extra = {}
+        self.read_errors = []
+        self.program_errors = []
+        self.read_error_at = set()
+        self.program_error_at = set()
+        self.blow_on_error = True
+        self.reads = 0
+        self.programs = 0
+        self.log = []
+
+    def copy_image(self):
+        return list(self.words)
+
+    def _take(self, entries, at, count, address):
+        fail = count in at
+        for entry in entries:
+            if entry[0] == address and entry[1] > 0:
+                entry[1] -= 1
+                fail = True
+                break
+        return fail
+
+    def read(self, address):
+        err = self._take(self.read_errors, self.read_error_at, self.reads, address)
+        self.reads += 1
+        data = self.words[address]
+        self.log.append(("rd", address, data, err))
+        return data, err
+
+    def program(self, address, data):
+        err = self._take(self.program_errors, self.program_error_at, self.programs, address)
+        self.programs += 1
+        if not err or self.blow_on_error:
+            blown = data & ~self.unblowable.get(address, 0)
+            if data:
+                blown |= self.extra.get(address, 0)
+            self.words[address] |= blown & 0xFFFF_FFFF
+        self.log.append(("pg", address, data, err))
+        return err
+
+
+# engine models the collector reads
+@dataclass
+class Engine:
+    mem_ready: bool = True
+    repair: list = field(default_factory=lambda: [0] * MACROS)
+    origin: list = field(default_factory=lambda: [0] * MACROS)
+    in_reset: bool = False
+    pslverr_reads: set = field(default_factory=set)
+    reset_before_read: int = None
+    status_extra: int = 0
+    regs: dict = field(default_factory=dict)
+
+    def status(self):
+        return self.status_extra & ~ENG_MEM_READY | (ENG_MEM_READY if self.mem_ready else 0)
+
+    def read(self, offset):
+        if offset == ENG_STATUS:
+            return self.status()
+        if ENG_REPAIR0 <= offset < ENG_REPAIR0 + 4 * MACROS and offset % 4 == 0:
+            return self.repair[(offset - ENG_REPAIR0) // 4]
+        if ENG_ORIGIN0 <= offset < ENG_ORIGIN0 + 4 * MACROS and offset % 4 == 0:
+            return self.origin[(offset - ENG_ORIGIN0) // 4]
+        return self.regs.get(offset, 0)
+
+
+def collect_reads():
+    """Engine offsets in the order of one engine's collect, read index from 0."""
+    offsets = [ENG_STATUS]
+    for m in range(MACROS):
+        offsets += [ENG_REPAIR(m), ENG_ORIGIN(m)]
+    return offsets
+
+
+# repair store
+def word_parity(word):
+    return bit_count(word & 0xFFFF) & 1 | (bit_count(word >> 16 & 0xFFFF) & 1) << 1
+
+
+@dataclass
+class LoadResult:
+    classes: list
+    error_count: int
+    fuse_next: int
+    store: list
+
+
+@dataclass
+class ProgramResult:
+    ops: list
+    records: list
+    voided: list
+    passed_over: list
+    failed: list
+    full: bool = False
+    aborted: bool = False
+
+
+@dataclass
+class CollectResult:
+    reads: list
+    written: list
+    skipped: list
+    errors: list
+    aborted: bool = False
+
+
+class Hub:
+    """The hub's repair side at the level of transactions."""
+
+    def __init__(self, cfg="default", fuse=None, engines=None):
+        self.cfg = CONFIGS[cfg] if isinstance(cfg, str) else cfg
+        self.fuse = fuse if fuse is not None else FuseArray(self.cfg)
+        self.engines = engines if engines is not None else [Engine() for _ in range(self.cfg.neng)]
+        self.links = 0
+        self.power_on()
+
+    # resets and load
+    def power_on(self):
+        """rst_ni low, then released: every register at reset, then the load."""
+        cfg = self.cfg
+        self.store = [0] * cfg.nword
+        self.parity = [0] * cfg.nword
+        self.dirty = [False] * cfg.nword
+        self.held = [False] * cfg.nword
+        self.unrep = [0] * cfg.neng
+        self.collect_mask = ones(cfg.neng)
+        self.collect_period = 0
+        self.event = 0
+        self.irq_en = 0
+        self.hub_err = False
+        self.fuse_next = 0
+        self.load_err_cnt = 0
+        self.running = None
+        self.periodic = False
+        self.loading = False
+        self.ready = False
+        return self.load()
+
+    def load(self):
+        cfg = self.cfg
+        self.store = [0] * cfg.nword
+        self.parity = [0] * cfg.nword
+        self.dirty = [False] * cfg.nword
+        self.held = [False] * cfg.nword
+        errors = 0
+        last = -1
+        classes = []
+        for pair in range(cfg.fuse_words // 2):
+            header, header_err = self.fuse.read(2 * pair)
+            word, word_err = self.fuse.read(2 * pair + 1)
+            kind = classify(cfg, header, header_err, word, word_err)
+            classes.append(kind)
+            if kind != BLANK:
+                last = pair
+            if kind == BAD:
+                errors = min(errors + 1, 255)
+            elif kind == VALID:
+                record = Record.decode(header, word)
+                self._write(record.engine * MACROS + record.macro, word)
+        self.load_err_cnt = errors
+        self.fuse_next = 2 * (last + 1)
+        self.ready = True
+        self.raise_event(EV_LOAD_DONE | (EV_LOAD_ERR if errors else 0))
+        return LoadResult(classes, errors, self.fuse_next, list(self.store))
+
+    def reload(self):
+        return self.load()
+
+    # store access
+    def index(self, engine, macro):
+        return engine * MACROS + macro
+
+    def _write(self, index, word):
+        self.store[index] = word & 0xFFFF_FFFF
+        self.parity[index] = word_parity(word)
+
+    def corrupt(self, engine, macro, data_flip=0, parity_flip=0):
+        """Flip stored bits behind the parity, as a soft error does."""
+        index = self.index(engine, macro)
+        self.store[index] ^= data_flip & 0xFFFF_FFFF
+        self.parity[index] ^= parity_flip & 3
+
+    def parity_error(self, index):
+        return word_parity(self.store[index]) != self.parity[index]
+
+    def raise_event(self, bits):
+        self.event |= bits & EVENT_MASK
+        if bits & (EV_PROG_FAIL | EV_PARITY_ERR):
+            self.hub_err = True
+
+    @property
+    def irq(self):
+        return bool(self.event & self.irq_en)
+
+    def words(self, engine):
+        return self.store[engine * MACROS:(engine + 1) * MACROS]
+
+    def flags(self, bits, engine):
+        return sum(1 << m for m in range(MACROS) if bits[engine * MACROS + m])
+
+    # fuse ports
+    def serve(self, engine, macro):
+        """Answer of engine's request for macro as (data, err)."""
+        if not self.ready:
+            raise ModelError("requests wait while the store is loading")
+        if macro >= MACROS:
+            return 0, True
+        index = self.index(engine, macro)
+        if self.parity_error(index):
+            self.held[index] = True
+            self.raise_event(EV_PARITY_ERR)
+            return 0, True
+        self.held[index] = False
+        return self.store[index], False
+
+    # collect
+    def collect(self, mask=None, periodic=False, abort_after=None):
+        """abort_after stops the collect after that many macros have started their reads."""
+        cfg = self.cfg
+        mask = self.collect_mask if mask is None else mask
+        result = CollectResult([], [], [], [])
+        macros_started = 0
+        for e in range(cfg.neng):
+            if not mask >> e & 1:
+                continue
+            if abort_after is not None and macros_started >= abort_after:
+                result.aborted = True
+                break
+            engine = self.engines[e]
+            read_index = [0]
+
+            def engine_read(offset):
+                number = read_index[0]
+                read_index[0] += 1
+                cut = engine.in_reset or (engine.reset_before_read is not None
+                                          and number >= engine.reset_before_read)
+                result.reads.append((e, offset))
+                if cut or number in engine.pslverr_reads:
+                    return None
+                return engine.read(offset)
+
+            status = engine_read(ENG_STATUS)
+            if status is None:
+                result.errors.append(e)
+                self.raise_event(EV_COLLECT_ERR)
+                continue
+            if not status & ENG_MEM_READY:
+                result.skipped.append(e)
+                continue
+            for m in range(MACROS):
+                if abort_after is not None and macros_started >= abort_after:
+                    result.aborted = True
+                    break
+                macros_started += 1
+                repair = engine_read(ENG_REPAIR(m))
+                origin = None if repair is None else engine_read(ENG_ORIGIN(m))
+                if origin is None:
+                    result.errors.append(e)
+                    self.raise_event(EV_COLLECT_ERR)
+                    break
+                bit = 1 << m
+                self.unrep[e] = self.unrep[e] & ~bit | (bit if origin & ORIGIN_UNREPAIRABLE else 0)
+                index = self.index(e, m)
+                if origin & ORIGIN_PENDING or self.held[index]:
+                    continue
+                if self.parity_error(index):
+                    self.raise_event(EV_PARITY_ERR)
+                    continue
+                if repair != self.store[index]:
+                    self._write(index, repair)
+                    self.dirty[index] = True
+                    self.raise_event(EV_CHANGED)
+                    result.written.append((e, m, repair))
+            if result.aborted:
+                break
+        self.raise_event(EV_COLLECT_DONE)
+        return result
+
+    # program
+    def program(self, abort_after=None, cut_after=None):
+        """PROGRAM against the fuse array model.
+
+        abort_after ends the command after that many records (each with its second
+        attempt). cut_after stops it after that many fuse operations, as rst_ni or a
+        power loss does, leaving FUSE_NEXT and the flags as they were then."""
+        cfg = self.cfg
+        fuse = self.fuse
+        result = ProgramResult([], [], [], [], [])
+        done = [0]
+
+        class Cut(Exception):
+            pass
+
+        def op(kind, address, data=None):
+            if cut_after is not None and len(result.ops) >= cut_after:
+                raise Cut
+            if kind == "rd":
+                value, err = fuse.read(address)
+                result.ops.append(("rd", address, value, err))
+                return value, err
+            err = fuse.program(address, data)
+            result.ops.append(("pg", address, data, err))
+            return err
+
+        def attempt(record):
+            address = self.fuse_next
+            if address + 2 > cfg.fuse_words:
+                return "full", address
+            header, header_err = op("rd", address)
+            word, word_err = op("rd", address + 1)
+            if header or word or header_err or word_err:
+                return "passed", address
+            ok = not op("pg", address + 1, record.word)
+            ok = ok and not op("pg", address, record.body())
+            if ok:
+                value, err = op("rd", address + 1)
+                ok = not err and value == record.word
+            if ok:
+                value, err = op("rd", address)
+                ok = not err and value == record.body()
+            ok = ok and not op("pg", address, MARKER)
+            if ok:
+                value, err = op("rd", address)
+                ok = not err and value == record.header()
+            if ok:
+                return "written", address
+            op("pg", address, VOID)
+            return "failed", address
+
+        try:
+            for index in range(cfg.nword):
+                if not self.dirty[index]:
+                    continue
+                if abort_after is not None and done[0] >= abort_after:
+                    result.aborted = True
+                    break
+                engine, macro = divmod(index, MACROS)
+                record = Record(engine, macro, self.store[index])
+                failures = 0
+                outcome = None
+                while True:
+                    outcome, address = attempt(record)
+                    if outcome == "full":
+                        break
+                    self.fuse_next = address + 2
+                    if outcome == "passed":
+                        result.passed_over.append(address)
+                        continue
+                    if outcome == "written":
+                        self.dirty[index] = False
+                        result.records.append((address, engine, macro, record.word))
+                        break
+                    result.voided.append(address)
+                    failures += 1
+                    if failures == 2:
+                        break
+                done[0] += 1
+                if outcome == "full":
+                    result.full = True
+                    self.raise_event(EV_FUSE_FULL)
+                    break
+                if failures == 2:
+                    result.failed.append((engine, macro))
+                    self.raise_event(EV_PROG_FAIL)
+                    break
+        except Cut:
+            return result
+        self.raise_event(EV_PROG_DONE)
+        return result
+
+    def program_steps(self, engine, macro, word, address):
+        """Fuse operations of one record written without failure at address."""
+        record = Record(engine, macro, word)
+        return [("rd", address), ("rd", address + 1), ("pg", address + 1, word),
+                ("pg", address, record.body()), ("rd", address + 1), ("rd", address),
+                ("pg", address, MARKER), ("rd", address)]
+
+    # window
+    def window_read(self, engine, macro):
+        """(data, pslverr) of a STORE read."""
+        index = self.index(engine, macro)
+        if self.parity_error(index):
+            self.raise_event(EV_PARITY_ERR)
+            return self.store[index], True
+        return self.store[index], False
+
+    def window_write(self, engine, macro, value):
+        index = self.index(engine, macro)
+        value &= 0xFFFF_FFFF
+        if value != self.store[index] or self.parity_error(index):
+            self.dirty[index] = True
+        self._write(index, value)
+        self.held[index] = True
+
+    # links, the access side's effect on the repair side
+    def link_lost(self, port):
+        self.links &= ~(1 << port)
+        self.raise_event(EV_LINK_LOST)
+
+    def link_refused(self, port):
+        self.raise_event(EV_LINK_REFUSED)
+
+    # registers
+    def status(self):
+        cmd = CMD_CODES.get(self.running, CMD_NONE)
+        busy = self.running is not None or self.loading
+        return (int(self.ready) | int(busy) << 1 | cmd << 2 | int(self.loading) << 4
+                | int(self.periodic and self.running == COLLECT) << 5 | int(self.hub_err) << 6)
+
+    def _store_offset(self, offset):
+        if not STORE0 <= offset < STORE0 + 0x80 * 8:
+            return None
+        engine, rest = divmod(offset - STORE0, 0x80)
+        return engine, rest // 4
+
+    def mapped(self, offset):
+        cfg = self.cfg
+        if offset in (ID, CTRL, COLLECT_MASK, COLLECT_PERIOD, STATUS, EVENT, IRQ_EN,
+                      FUSE_NEXT, LOAD_ERR_CNT, ERR, LINK):
+            return True
+        for base in (0x040, 0x060, 0x080):
+            if base <= offset < base + 4 * cfg.neng:
+                return True
+        place = self._store_offset(offset)
+        return place is not None and place[0] < cfg.neng and place[1] < MACROS
+
+    def refuse(self):
+        self.raise_event(EV_CMD_REJECT)
+        return 0, True
+
+    def access(self, write, address, data=0, strobe=0xF):
+        """One APB or bridge access, as (prdata, pslverr). Commands run to their end
+        at once unless self.running says one is in flight."""
+        cfg = self.cfg
+        offset = address & 0xFFFC
+        if offset >= ENGINE_WINDOW:
+            engine = offset // ENGINE_WINDOW - 1
+            if engine >= cfg.neng:
+                return self.refuse()
+            return self.pass_through(engine, write, offset % ENGINE_WINDOW, data)
+        if not self.mapped(offset):
+            return self.refuse()
+        place = self._store_offset(offset)
+        if write:
+            if strobe != 0xF:
+                return self.refuse()
+            if place is not None:
+                if self.running is not None or self.loading:
+                    return self.refuse()
+                self.window_write(*place, data)
+                return 0, False
+            return self.write_reg(offset, data)
+        if place is not None:
+            if self.loading:
+                return self.refuse()
+            return self.window_read(*place)
+        return self.read_reg(offset), False
+
+    def read(self, address):
+        return self.access(False, address)
+
+    def write(self, address, data, strobe=0xF):
+        return self.access(True, address, data, strobe)[1]
+
+    def read_reg(self, offset):
+        cfg = self.cfg
+        values = {
+            ID: ID_VALUE, CTRL: 0, COLLECT_MASK: self.collect_mask,
+            COLLECT_PERIOD: self.collect_period, STATUS: self.status(), EVENT: self.event,
+            IRQ_EN: self.irq_en, FUSE_NEXT: self.fuse_next, LOAD_ERR_CNT: self.load_err_cnt,
+            ERR: int(self.hub_err), LINK: self.links & ones(cfg.nport),
+        }
+        if offset in values:
+            return values[offset]
+        engine = (offset & 0x1F) // 4
+        if offset < 0x060:
+            return self.flags(self.dirty, engine)
+        if offset < 0x080:
+            return self.flags(self.held, engine)
+        return self.unrep[engine]
+
+    def write_reg(self, offset, data):
+        cfg = self.cfg
+        if offset == CTRL:
+            return self.command(data)
+        if offset == COLLECT_MASK:
+            self.collect_mask = data & ones(cfg.neng)
+        elif offset == COLLECT_PERIOD:
+            self.collect_period = data & ones(24)
+        elif offset == EVENT:
+            self.event &= ~data
+        elif offset == IRQ_EN:
+            self.irq_en = data & EVENT_MASK
+        elif offset == ERR:
+            if data & 1:
+                self.hub_err = False
+        else:
+            return self.refuse()
+        return 0, False
+
+    def command(self, data):
+        if data not in (COLLECT, PROGRAM, RELOAD, ABORT):
+            return self.refuse()
+        if data == ABORT:
+            return 0, False
+        if self.running is not None or self.loading:
+            return self.refuse()
+        if data == COLLECT:
+            self.last = self.collect()
+        elif data == PROGRAM:
+            self.last = self.program()
+        else:
+            self.last = self.reload()
+        return 0, False
+
+    def pass_through(self, engine, write, offset, data):
+        model = self.engines[engine]
+        if model.in_reset:
+            return 0, True
+        if write:
+            model.regs[offset] = data
+            return 0, False
+        return model.read(offset), False
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Fuse records of the hub.")
+    parser.add_argument("--cfg", choices=sorted(CONFIGS), default="default")
+    parser.add_argument("--record", nargs=3, metavar=("ENGINE", "MACRO", "WORD"),
+                        action="append", default=[], help="record to encode")
+    parser.add_argument("--image", help="file of fuse words in hex, one a line, to load")
+    args = parser.parse_args(argv)
+    cfg = CONFIGS[args.cfg]
+    for engine, macro, word in args.record:
+        record = Record(int(engine, 0), int(macro, 0), int(word, 0))
+        print(f"header {record.header():08x} word {record.word:08x}")
+    if args.image:
+        with open(args.image) as handle:
+            image = [int(line, 16) for line in handle if line.strip()]
+        image += [0] * (cfg.fuse_words - len(image))
+        hub = Hub(cfg, FuseArray(cfg, image))
+        print(f"fuse_next {hub.fuse_next} load_err_cnt {hub.load_err_cnt}")
+        for index, word in enumerate(hub.store):
+            if word:
+                print(f"store {index // MACROS} {index % MACROS} {word:08x}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
