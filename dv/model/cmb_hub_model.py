@@ -656,7 +656,7 @@ class Hub:
     # registers
     def status(self):
         cmd = CMD_CODES.get(self.running, CMD_NONE)
-        busy = self.running is not None or self.loading
+        busy = self.running is not None
         return (int(self.ready) | int(busy) << 1 | cmd << 2 | int(self.loading) << 4
                 | int(self.periodic and self.running == COLLECT) << 5 | int(self.hub_err) << 6)
 

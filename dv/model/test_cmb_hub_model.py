@@ -663,7 +663,7 @@ def test_commands_while_busy():
     hub.ready = False
     assert hub.read(hm.STORE(0, 0)) == (0, True)
     assert hub.write(hm.CTRL, hm.PROGRAM) is True
-    assert hub.read(hm.STATUS)[0] == hm.ST_BUSY | hm.ST_LOADING
+    assert hub.read(hm.STATUS)[0] == hm.ST_LOADING
     hub.running = hm.RELOAD
     assert hub.read(hm.STATUS)[0] == hm.ST_BUSY | hm.CMD_RELOAD << 2 | hm.ST_LOADING
 
