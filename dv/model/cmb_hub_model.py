@@ -228,6 +228,63 @@ def classify(cfg, header, header_err, word, word_err):
     return BAD
 
 
+def cut_pair(record, ops):
+    """Pair contents of a record whose PROGRAM was cut after ops fuse operations."""
+    if ops <= 2:
+        return 0, 0
+    if ops == 3:
+        return 0, record.word
+    if ops <= 6:
+        return record.body(), record.word
+    return record.header(), record.word
+
+
+# repair words whose CRC equals that of zero
+BLIND_WORDS = (0x8380_0000, 0x0000_0107, 0x0107_0000, 0x41C0_0000)
+
+
+def random_word(rng):
+    """A repair word in the fuse word layout, now and then one the CRC cannot see."""
+    if rng.random() < 0.1:
+        return rng.choice(BLIND_WORDS)
+    word = 0
+    if rng.random() < 0.7:
+        word |= 1 << 31 | rng.getrandbits(11) << 20
+    if rng.random() < 0.4:
+        word |= 1 << 19 | rng.getrandbits(11) << 8
+    if rng.random() < 0.3:
+        word |= 1 << 7 | rng.getrandbits(7)
+    return word
+
+
+def random_pair(cfg, rng, kind, engine=None, macro=None):
+    """(header, word) of one pair of the kind valid, void, bad or cut."""
+    engine = rng.randrange(cfg.neng) if engine is None else engine
+    macro = rng.randrange(MACROS) if macro is None else macro
+    record = Record(engine, macro, random_word(rng))
+    if kind == "valid":
+        return tuple(record.words())
+    if kind == "void":
+        return record.header() | VOID, record.word
+    if kind == "cut":
+        return cut_pair(record, rng.choice((3, 4, 5, 6)))
+    choice = rng.randrange(7)
+    header, word = record.words()
+    if choice == 0:
+        return header ^ 1 << rng.randrange(8), word
+    if choice == 1:
+        return header, word ^ 1 << rng.randrange(32) if word else 1
+    if choice == 2:
+        return header & ~MARKER | rng.choice((0, 1, 2)) << 30, word
+    if choice == 3:
+        return header | 1 << rng.randrange(16, 29), word
+    if choice == 4 and cfg.neng < 8:
+        return Record(rng.randrange(cfg.neng, 8), macro, word).words()[0], word
+    if choice == 5:
+        return Record(engine, rng.randrange(MACROS, 32), word).words()[0], word
+    return 0, word | 1
+
+
 def image_of(cfg, records, pairs=None):
     """Fuse image with the records (Record or (header, word)) from pair 0 on."""
     image = [0] * cfg.fuse_words

@@ -413,6 +413,29 @@ def test_cut_voided_record_loads_void():
                 cfg, trial.fuse.words[2], False, trial.fuse.words[3], False) == hm.VOIDED
 
 
+def test_cut_pair_matches_program():
+    cfg = SMALL
+    record = Record(1, 7, 0x8380_0000)
+    for cut in range(9):
+        hub = dirty_hub(cfg, [0] * 16, {(1, 7): record.word})
+        hub.program(cut_after=cut)
+        assert tuple(hub.fuse.words[:2]) == hm.cut_pair(record, cut), cut
+
+
+def test_random_pairs_classify_as_drawn():
+    rng = random.Random(11)
+    for cfg in (SMALL, DEFAULT):
+        for kind, expected in (("valid", hm.VALID), ("void", hm.VOIDED), ("bad", hm.BAD)):
+            for _ in range(300):
+                header, word = hm.random_pair(cfg, rng, kind)
+                assert hm.classify(cfg, header, False, word, False) == expected, kind
+        for _ in range(300):
+            header, word = hm.random_pair(cfg, rng, "cut")
+            assert hm.classify(cfg, header, False, word, False) in (hm.BAD, hm.BLANK)
+    for word in hm.BLIND_WORDS:
+        assert hm.record_crc(3, 3, word) == hm.record_crc(3, 3, 0)
+
+
 def test_read_error_after_last_record():
     # the pair after the last record reads with an error in one load, not the next
     cfg = SMALL
