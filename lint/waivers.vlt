@@ -29,3 +29,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/cmb_lbist_pkg.sv"
 
 // the abort field of the register outputs is a bit range of a packed struct, which never becomes a C++ name
 lint_off -rule SYMRSVDWORD -file "*/cmb_lbist_pkg.sv" -match "*abort*"
+
+// the hub package carries the sizes and helpers of every hub unit, and each unit reads only some
+lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
+lint_off -rule SYMRSVDWORD -file "*/cmb_hub_pkg.sv" -match "*abort*"
