@@ -30,7 +30,20 @@ lint_off -rule UNUSEDSIGNAL -file "*/cmb_lbist_pkg.sv"
 // the abort field of the register outputs is a bit range of a packed struct, which never becomes a C++ name
 lint_off -rule SYMRSVDWORD -file "*/cmb_lbist_pkg.sv" -match "*abort*"
 
+// the memory BIST and the logic BIST have no link network, so the host state outputs of their taps stay open
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_access.sv" -match "*rti_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_access.sv" -match "*tlr_reg_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_lbist_access.sv" -match "*rti_o*"
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_lbist_access.sv" -match "*tlr_reg_o*"
+
+// the hub's access block uses no diagnostic snapshot, so the bridge's diagnostic outputs stay open
+lint_off -rule PINCONNECTEMPTY -file "*/cmb_hub_access.sv" -match "*diag_*"
+
 // the hub package carries the sizes and helpers of every hub unit, and each unit reads only some
 lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/cmb_hub_pkg.sv" -match "*abort*"
+
+// the hub package carries sizes and helpers that a given configuration or unit may not use
+lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
