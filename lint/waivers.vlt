@@ -43,7 +43,3 @@ lint_off -rule PINCONNECTEMPTY -file "*/cmb_hub_access.sv" -match "*diag_*"
 lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/cmb_hub_pkg.sv" -match "*abort*"
-
-// the hub package carries sizes and helpers that a given configuration or unit may not use
-lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
