@@ -299,7 +299,9 @@ class FuseArray:
     """Programs by OR. Read and program errors are taken from lists that tests fill:
     read_errors and program_errors hold [address, count] entries that fail the next
     count operations on that address, and read_error_at and program_error_at hold the
-    sequence numbers (from 0) of operations that fail."""
+    sequence numbers (from 0) of operations that fail. Extra bits blow with every
+    program of their word. With freeze_after set, programs after that many leave the
+    image alone, as a power loss would."""
 
     def __init__(self, cfg, image=None):
         self.cfg = cfg
@@ -313,6 +315,7 @@ class FuseArray:
         self.read_error_at = set()
         self.program_error_at = set()
         self.blow_on_error = True
+        self.freeze_after = None
         self.reads = 0
         self.programs = 0
         self.log = []
@@ -339,10 +342,9 @@ class FuseArray:
     def program(self, address, data):
         err = self._take(self.program_errors, self.program_error_at, self.programs, address)
         self.programs += 1
-        if not err or self.blow_on_error:
-            blown = data & ~self.unblowable.get(address, 0)
-            if data:
-                blown |= self.extra.get(address, 0)
+        frozen = self.freeze_after is not None and self.programs > self.freeze_after
+        if not frozen and (not err or self.blow_on_error):
+            blown = data & ~self.unblowable.get(address, 0) | self.extra.get(address, 0)
             self.words[address] |= blown & 0xFFFF_FFFF
         self.log.append(("pg", address, data, err))
         return err
@@ -356,6 +358,7 @@ class Engine:
     origin: list = field(default_factory=lambda: [0] * MACROS)
     in_reset: bool = False
     pslverr_reads: set = field(default_factory=set)
+    pslverr_offsets: set = field(default_factory=set)
     reset_before_read: int = None
     status_extra: int = 0
     regs: dict = field(default_factory=dict)
@@ -523,6 +526,15 @@ class Hub:
         self.held[index] = False
         return self.store[index], False
 
+    def engine_load(self, engine):
+        """An engine's load after its reset: every macro requested once, in order, and
+        the answers taken as its repair state with no origin bits."""
+        model = self.engines[engine]
+        for macro in range(MACROS):
+            data, err = self.serve(engine, macro)
+            model.repair[macro] = 0 if err else data
+            model.origin[macro] = 0
+
     # collect
     def collect(self, mask=None, periodic=False, abort_after=None):
         """abort_after stops the collect after that many macros have started their reads."""
@@ -545,7 +557,7 @@ class Hub:
                 cut = engine.in_reset or (engine.reset_before_read is not None
                                           and number >= engine.reset_before_read)
                 result.reads.append((e, offset))
-                if cut or number in engine.pslverr_reads:
+                if cut or number in engine.pslverr_reads or offset in engine.pslverr_offsets:
                     return None
                 return engine.read(offset)
 
@@ -827,6 +839,8 @@ class Hub:
         model = self.engines[engine]
         if model.in_reset:
             return 0, True
+        if offset in model.pslverr_offsets:
+            return (0 if write else model.read(offset)), True
         if write:
             model.regs[offset] = data
             return 0, False

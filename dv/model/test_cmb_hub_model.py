@@ -196,15 +196,48 @@ def test_fuse_array_programs_by_or():
     assert fuse.words[2] == 0x0000_0201
     fuse.program(2, 0x10)
     assert fuse.words[2] == 0x0000_0211
-    fuse.program(3, 0)
-    assert fuse.words[3] == 0
     fuse.program(3, 1)
     assert fuse.words[3] == 0x8000_0001
+    fuse.program(6, 0)
+    fuse.extra[6] = 0x4
+    fuse.program(6, 0)
+    assert fuse.words[6] == 0x4
     fuse.program_errors = [[4, 1]]
     assert fuse.program(4, 6) and fuse.words[4] == 6
     fuse.blow_on_error = False
     fuse.program_error_at = {fuse.programs}
     assert fuse.program(5, 6) and fuse.words[5] == 0
+
+
+def test_fuse_array_freeze():
+    fuse = FuseArray(SMALL)
+    fuse.freeze_after = 2
+    for address in range(4):
+        fuse.program(address, 0x11)
+    assert fuse.words[:4] == [0x11, 0x11, 0, 0] and fuse.programs == 4
+
+
+def test_frozen_program_then_power_loss():
+    # a power loss after the body keeps the earlier record; the hub goes on against
+    # a frozen array, fails twice and the next load finds two bad pairs
+    cfg = SMALL
+    hub = dirty_hub(cfg, hm.image_of(cfg, [Record(1, 7, 0x4000_0000)]), {(1, 7): 0x8380_0000})
+    hub.fuse.freeze_after = 2
+    result = hub.program()
+    assert result.failed == [(1, 7)] and hub.hub_err
+    hub.power_on()
+    assert hub.store[MACRO_17] == 0x4000_0000 and hub.load_err_cnt == 1 and hub.fuse_next == 4
+    assert hub.fuse.words[2:4] == [Record(1, 7, 0x8380_0000).body(), 0x8380_0000]
+
+
+def test_engine_load_takes_the_store():
+    cfg = SMALL
+    hub = hub_with(cfg, hm.image_of(cfg, [Record(1, 2, 0x99)]))
+    hub.window_write(1, 3, 0x55)
+    hub.corrupt(1, 4, data_flip=1)
+    hub.engine_load(1)
+    assert hub.engines[1].repair[2:5] == [0x99, 0x55, 0]
+    assert hub.read(hm.HELD(1)) == (1 << 4, False)
 
 
 def dirty_hub(cfg, image, changes, **fuse_options):
