@@ -184,6 +184,7 @@ package cmb_hub_pkg;
     logic [MAX_ENG-1:0]            collect_mask;
     logic [PERIOD_W-1:0]           collect_period;
     logic                          period_we;
+    logic                          window_busy;
   } cmb_hub_regs_out_t;
 
   // register file inputs: state and one-cycle events of the units
