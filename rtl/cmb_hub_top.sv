@@ -295,7 +295,7 @@ module cmb_hub_top
       .period_i       (regs_out.collect_period),
       .period_we_i    (regs_out.period_we),
       .ready_i        (fuse_ready),
-      .other_busy_i   (fuse_busy),
+      .other_busy_i   (fuse_busy | regs_out.window_busy),
       .cmd_write_i    (regs_out.prog | regs_out.reload),
       .eng_rst_ni     (eng_rst_ni),
       .held_i         (held),
