@@ -285,6 +285,35 @@ def random_pair(cfg, rng, kind, engine=None, macro=None):
     return 0, word | 1
 
 
+def random_image(cfg, rng, used=None):
+    """A fuse image of used pairs of every class, drawn from a few macros so that later
+    records replace earlier ones."""
+    pairs = cfg.fuse_words // 2
+    used = rng.randrange(1, pairs + 1) if used is None else used
+    pool = [(rng.randrange(cfg.neng), rng.randrange(MACROS)) for _ in range(max(3, used // 3))]
+    image = [0] * cfg.fuse_words
+    for pair in range(used):
+        draw = rng.random()
+        if draw < 0.12:
+            continue
+        kind = ("valid" if draw < 0.6 else "void" if draw < 0.72 else "bad" if draw < 0.86
+                else "cut")
+        engine, macro = rng.choice(pool)
+        image[2 * pair], image[2 * pair + 1] = random_pair(cfg, rng, kind, engine, macro)
+    return image
+
+
+def random_read_errors(cfg, rng, image, count):
+    """(word, 1) read errors, one of them on the pair after the last pair in use."""
+    last = max((address for address, word in enumerate(image) if word), default=-1) // 2
+    addresses = set()
+    if last + 1 < cfg.fuse_words // 2:
+        addresses.add(2 * (last + 1) + rng.randrange(2))
+    while len(addresses) < count:
+        addresses.add(rng.randrange(cfg.fuse_words))
+    return [(address, 1) for address in sorted(addresses)]
+
+
 def image_of(cfg, records, pairs=None):
     """Fuse image with the records (Record or (header, word)) from pair 0 on."""
     image = [0] * cfg.fuse_words
@@ -530,10 +559,23 @@ class Hub:
         """An engine's load after its reset: every macro requested once, in order, and
         the answers taken as its repair state with no origin bits."""
         model = self.engines[engine]
+        answers = []
         for macro in range(MACROS):
             data, err = self.serve(engine, macro)
             model.repair[macro] = 0 if err else data
             model.origin[macro] = 0
+            answers.append((data, err))
+        return answers
+
+    def register_offsets(self, store=True):
+        """Every mapped hub register, then every store word when store is set."""
+        offsets = [ID, CTRL, COLLECT_MASK, COLLECT_PERIOD, STATUS, EVENT, IRQ_EN, FUSE_NEXT,
+                   LOAD_ERR_CNT, ERR, LINK]
+        for base in (DIRTY, HELD, UNREP):
+            offsets += [base(e) for e in range(self.cfg.neng)]
+        if store:
+            offsets += [STORE(e, m) for e in range(self.cfg.neng) for m in range(MACROS)]
+        return offsets
 
     # collect
     def collect(self, mask=None, periodic=False, abort_after=None):
