@@ -39,27 +39,26 @@ module cmb_hub_apb
     BUS_REFUSE
   } bus_state_e;
 
-  bus_state_e                 state_q;
-  logic                       owner_pass_q;
-  logic                       last_pass_q;
-  logic       [ENG_IDX_W-1:0] eng_q;
-  logic       [     NENG-1:0] sel_q;
+  bus_state_e             state_q;
+  logic                   owner_pass_q;
+  logic                   last_pass_q;
+  logic       [ENG_W-1:0] eng_q;
+  logic       [ NENG-1:0] sel_q;
 
   // transfer end
   // A requester shows its next request, or none, in the cycle of its done, so the bus can go
   // from one transfer's last access cycle straight into the next one's setup.
-  logic                       eng_live;
-  logic                       cut;
-  logic                       done;
-  logic                       err;
-  logic       [         31:0] rdata;
+  logic                   eng_live;
+  logic                   cut;
+  logic                   done;
+  logic                   err;
+  logic       [     31:0] rdata;
 
-  assign eng_live = eng_rst_ni[eng_q[ENG_W-1:0]];
+  assign eng_live = eng_rst_ni[eng_q];
   assign cut = (state_q == BUS_SETUP || state_q == BUS_ACCESS) && !eng_live;
-  assign done = cut || state_q == BUS_REFUSE ||
-      (state_q == BUS_ACCESS && pready_i[eng_q[ENG_W-1:0]]);
-  assign err = cut || state_q == BUS_REFUSE || pslverr_i[eng_q[ENG_W-1:0]];
-  assign rdata = (cut || state_q == BUS_REFUSE) ? '0 : prdata_i[eng_q[ENG_W-1:0]];
+  assign done = cut || state_q == BUS_REFUSE || (state_q == BUS_ACCESS && pready_i[eng_q]);
+  assign err = cut || state_q == BUS_REFUSE || pslverr_i[eng_q];
+  assign rdata = (cut || state_q == BUS_REFUSE) ? '0 : prdata_i[eng_q];
 
   always_comb begin
     pass_rsp_o          = '0;
@@ -102,7 +101,7 @@ module cmb_hub_apb
       if (pick) begin
         owner_pass_q <= pick_pass;
         last_pass_q  <= pick_pass;
-        eng_q        <= next_req.eng;
+        eng_q        <= next_req.eng[ENG_W-1:0];
         penable_o    <= 1'b0;
         pwrite_o     <= next_req.write;
         paddr_o      <= next_req.addr;

@@ -97,7 +97,7 @@ module cmb_hub_collect
   logic                                   unrep_bit_q;
   logic                                   dec_q;
   logic    [STORE_ADDR_W-1:0]             dec_addr_q;
-  logic    [   ENG_IDX_W-1:0]             dec_eng_q;
+  logic    [       ENG_W-1:0]             dec_eng_q;
   logic    [ MACRO_IDX_W-1:0]             dec_macro_q;
   logic    [        NENG-1:0][MACROS-1:0] unrep_q;
 
@@ -279,10 +279,17 @@ module cmb_hub_collect
   end
 
   // decision on the store word, one cycle after both reads and the store read are in
+  logic held_bit;
   logic dec_write;
 
-  assign dec_write = dec_q && !pending_bit_q && !st_perr_q && !held_i[dec_addr_q[WORD_W-1:0]] &&
-      repair_q != st_word_q;
+  always_comb begin
+    held_bit = 1'b0;
+    for (int unsigned w = 0; w < NWORD; w++) begin
+      if (dec_addr_q == STORE_ADDR_W'(w)) held_bit = held_i[w];
+    end
+  end
+
+  assign dec_write = dec_q && !pending_bit_q && !st_perr_q && !held_bit && repair_q != st_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -295,10 +302,10 @@ module cmb_hub_collect
       dec_q <= consume;
       if (consume) begin
         dec_addr_q  <= cur_word;
-        dec_eng_q   <= eng_q;
+        dec_eng_q   <= eng_q[ENG_W-1:0];
         dec_macro_q <= macro_q;
       end
-      if (dec_q) unrep_q[dec_eng_q[ENG_W-1:0]][dec_macro_q] <= unrep_bit_q;
+      if (dec_q) unrep_q[dec_eng_q][dec_macro_q] <= unrep_bit_q;
     end
   end
 
@@ -373,7 +380,7 @@ module cmb_hub_collect
       done_o       <= finish;
       err_o        <= skip;
       changed_o    <= st_q == S_WRITE && store_gnt_i;
-      parity_err_o <= dec_q && st_perr_q;
+      parity_err_o <= dec_q && st_perr_q && !pending_bit_q && !held_bit;
     end
   end
 
