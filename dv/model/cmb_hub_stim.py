@@ -1,0 +1,485 @@
+import collections
+import importlib.util
+import os
+import random
+
+# hub registers
+ID = 0x000
+CTRL = 0x004
+COLLECT_MASK = 0x008
+COLLECT_PERIOD = 0x00C
+STATUS = 0x010
+EVENT = 0x014
+IRQ_EN = 0x018
+FUSE_NEXT = 0x01C
+LOAD_ERR_CNT = 0x020
+ERR = 0x024
+LINK = 0x028
+
+
+def DIRTY(e):
+    return 0x040 + 4 * e
+
+
+def HELD(e):
+    return 0x060 + 4 * e
+
+
+def UNREP(e):
+    return 0x080 + 4 * e
+
+
+def STORE(e, m):
+    return 0x400 + 0x80 * e + 4 * m
+
+
+def ENGINE(e, offset):
+    """Hub address of offset of engine e's memory BIST."""
+    return 0x1000 * (e + 1) + (offset & 0xFFF)
+
+
+ID_VALUE = 0x4855_4201
+
+# CTRL
+COLLECT = 1 << 0
+PROGRAM = 1 << 1
+RELOAD = 1 << 2
+ABORT = 1 << 3
+
+# STATUS
+ST_READY = 1 << 0
+ST_BUSY = 1 << 1
+ST_CMD_SHIFT = 2
+ST_CMD = 0x3 << ST_CMD_SHIFT
+ST_LOADING = 1 << 4
+ST_PERIODIC = 1 << 5
+ST_HUB_ERR = 1 << 6
+CMD_NONE, CMD_COLLECT, CMD_PROGRAM, CMD_RELOAD = range(4)
+
+# EVENT and IRQ_EN
+EV_LOAD_DONE, EV_LOAD_ERR, EV_COLLECT_DONE, EV_COLLECT_ERR, EV_CHANGED, EV_PROG_DONE, \
+    EV_PROG_FAIL, EV_FUSE_FULL, EV_PARITY_ERR, EV_CMD_REJECT, EV_LINK_REFUSED, \
+    EV_LINK_LOST = (1 << b for b in range(12))
+EV_ALL = 0xFFF
+
+# the memory BIST's registers that the hub reads
+ENG_ID = 0x000
+ENG_ID_VALUE = 0x434D_4201
+ENG_STATUS = 0x00C
+MEM_READY = 1 << 2
+
+
+def REPAIR(m):
+    return 0x180 + 4 * m
+
+
+def ORIGIN(m):
+    return 0x480 + 4 * m
+
+
+PENDING = 1 << 4
+UNREPAIRABLE = 1 << 5
+
+# fuse records
+MARKER = 0xC000_0000
+VOID = 0x2000_0000
+MACROS = 24
+
+# outputs for waits and checks
+OUTPUTS = ("ready", "irq", "hub_err", "pg_req", "rd_req")
+
+# host TAP
+IR_IDCODE = 0b0001
+IR_HUBNET = 0b0111
+IR_BYPASS = 0b1111
+IR_CAPTURE = 0b0101
+
+Config = collections.namedtuple("Config", "neng nchild fuse_words idcode")
+CONFIGS = {
+    "default": Config(8, 3, 256, 0x1CB2_0001),
+    "small": Config(2, 1, 16, 0x1CB2_0001),
+}
+
+# the benches a case can run on
+BENCHES = {"hub": "dv/tb/tb_hub_top.f", "post": "dv/tb/tb_hub_post.f"}
+
+
+def ones(n):
+    return (1 << n) - 1
+
+
+def crc8(value, bits):
+    """CRC-8, polynomial 8'h07, initial 8'hFF, MSB first, no reflection."""
+    crc = 0xFF
+    for i in reversed(range(bits)):
+        top = (crc >> 7 & 1) ^ (value >> i & 1)
+        crc = (crc << 1) & 0xFF
+        if top:
+            crc ^= 0x07
+    return crc
+
+
+def header(engine, macro, word, marker=True, void=False):
+    """Header of a record of word for (engine, macro)."""
+    body = (engine & 0x7) << 13 | (macro & 0x1F) << 8
+    crc = crc8((body >> 8) << 32 | (word & ones(32)), 56)
+    return (MARKER if marker else 0) | (VOID if void else 0) | body | crc
+
+
+def parity_bits(word):
+    """Bits 33:32 of a store RAM word: even parity of bits 31:16 and 15:0."""
+    low = bin(word & 0xFFFF).count("1") & 1
+    high = bin(word >> 16 & 0xFFFF).count("1") & 1
+    return high << 1 | low
+
+
+LoadResult = collections.namedtuple("LoadResult", "store next_free bad")
+
+
+def expect_load(cfg, image, read_errors=()):
+    """Store words, next free word and bad pairs of a load of image (a dict of
+    word index to value); read_errors holds the word indices that answer with
+    an error in this load."""
+    store = {}
+    bad = 0
+    last_used = -1
+    for pair in range(cfg.fuse_words // 2):
+        hdr_at, word_at = 2 * pair, 2 * pair + 1
+        hdr, word = image.get(hdr_at, 0), image.get(word_at, 0)
+        hdr_err, word_err = hdr_at in read_errors, word_at in read_errors
+        if not hdr_err and not word_err and hdr == 0 and word == 0:
+            continue
+        last_used = pair
+        if not hdr_err and hdr & VOID:
+            continue
+        engine, macro = hdr >> 13 & 0x7, hdr >> 8 & 0x1F
+        valid = (not hdr_err and not word_err and hdr >> 30 == 3 and hdr & 0x1FFF_0000 == 0
+                 and engine < cfg.neng and macro < MACROS
+                 and header(engine, macro, word) == hdr)
+        if valid:
+            store[(engine, macro)] = word
+        else:
+            bad += 1
+    return LoadResult(store, 2 * (last_used + 1), min(bad, 255))
+
+
+class Test:
+    def __init__(self, name, cfg_name="default", bench="hub"):
+        self.name = name
+        self.cfg_name = cfg_name
+        self.cfg = CONFIGS[cfg_name]
+        self.neng = self.cfg.neng
+        self.nport = 2 * self.cfg.neng + self.cfg.nchild
+        self.bench = bench
+        self.lines = []
+        self.options = {"cfg": cfg_name, "bench": bench, "seed": 1, "max_cycles": 2_000_000,
+                        "random_init": False}
+        self.fuse = {}
+        self.rng = random.Random(name)
+
+    # output
+
+    def emit(self, *words):
+        self.lines.append(" ".join(w if isinstance(w, str) else format(w, "x")
+                                   for w in words))
+
+    def note(self, text):
+        self.emit("note", text.replace(" ", "_"))
+
+    def text(self):
+        return "\n".join(self.lines + ["end", ""])
+
+    # resets and waits
+
+    def reset(self, cycles=4):
+        """rst_ni low for cycles; returns in the first cycle after its release."""
+        self.emit("rst", cycles)
+
+    def reset_bg(self, delay, cycles=4):
+        """rst_ni low for cycles from delay cycles on, beside the next commands."""
+        self.emit("rstbg", delay, cycles)
+
+    def reset_on_program(self, steps, delay=0, limit=100_000):
+        """rst_ni low for 4 cycles, delay cycles after the cycle of the steps-th
+        program acknowledge from now, beside the next commands."""
+        self.emit("rstpg", steps, delay, limit)
+
+    def engine_hold(self, mask):
+        """Hold the engines of mask in reset and release the others, now."""
+        self.emit("erstset", mask)
+
+    def engine_reset(self, mask, cycles=4):
+        self.emit("erst", mask, cycles)
+
+    def engine_reset_bg(self, mask, delay, cycles=4):
+        self.emit("erstbg", mask, delay, cycles)
+
+    def engine_reset_on(self, engine, offset, cycles=4, limit=10_000):
+        """Reset engine from the cycle after the engine bus first shows offset to
+        it, beside the next commands."""
+        self.emit("erston", engine, offset, cycles, limit)
+
+    def bg_wait(self):
+        self.emit("bgwait")
+
+    def idle(self, cycles):
+        self.emit("idle", cycles)
+
+    def wait_ready(self, limit=3000):
+        self.emit("ready", limit)
+
+    def wait_output(self, name, value=1, limit=10_000):
+        self.emit("waitout", OUTPUTS.index(name), int(value), limit)
+
+    def wait_loaded(self, mask=None, limit=10_000):
+        """Wait until every engine model of mask has loaded its 24 words."""
+        self.emit("eload", ones(self.neng) if mask is None else mask, limit)
+
+    def outputs(self, ready=None, irq=None, hub_err=None):
+        value = care = 0
+        for bit, level in enumerate((ready, irq, hub_err)):
+            if level is not None:
+                care |= 1 << bit
+                value |= int(bool(level)) << bit
+        self.emit("outs", value, care)
+
+    def boot(self, engines=True, limit=3000):
+        """Reset the hub, wait for the load and, with engines, release every
+        engine and wait until each has loaded its words."""
+        self.engine_hold(ones(self.neng))
+        self.reset()
+        self.wait_ready(limit)
+        if engines:
+            self.engine_hold(0)
+            self.wait_loaded()
+
+    # host apb
+
+    def write(self, addr, data, err=0, strb=0xF):
+        if strb == 0xF:
+            self.emit("wr", addr, data & ones(32), int(err))
+        else:
+            self.emit("wrs", addr, data & ones(32), strb, int(err))
+
+    def read(self, addr, value=0, care=0xFFFF_FFFF, err=0):
+        self.emit("rd", addr, value & care, care, int(err))
+
+    def poll(self, addr, care, value, limit=100_000):
+        self.emit("poll", addr, care, value & care, limit)
+
+    def access_cycles(self, low, high=None):
+        """Access cycles of the last transfer, pready_o's cycle counted."""
+        self.emit("acc", low, low if high is None else high)
+
+    def command(self, bits, err=0):
+        self.write(CTRL, bits, err)
+
+    def events(self, value, care=EV_ALL, clear=True):
+        self.read(EVENT, value, care)
+        if clear:
+            self.write(EVENT, EV_ALL)
+
+    # engine models
+
+    def eng_waits(self, e, waits):
+        self.emit("ews", e, waits)
+
+    def eng_repair(self, e, m, value):
+        self.emit("erep", e, m, value & ones(32))
+
+    def eng_origin(self, e, m, value):
+        self.emit("eorig", e, m, value & ones(32))
+
+    def eng_status(self, e, value):
+        """STATUS bits other than MEM_READY."""
+        self.emit("estat", e, value & ones(32))
+
+    def eng_ready(self, e, mode):
+        """MEM_READY: "auto" (set once the engine has loaded), True or False."""
+        self.emit("eready", e, {"auto": 0, True: 1, False: 2}[mode])
+
+    def eng_pslverr(self, e, offset, on=True):
+        self.emit("eerr", e, offset, int(on))
+
+    def eng_load(self, e, on):
+        """Let the engine model load its fuse words after its reset, or not."""
+        self.emit("eloadon", e, int(on))
+
+    def eng_gap(self, e, cycles):
+        self.emit("egap", e, cycles)
+
+    def eng_clear(self, e):
+        """Forget the fuse answers the engine has seen."""
+        self.emit("eclr", e)
+
+    def eng_log_clear(self, e):
+        self.emit("elogclr", e)
+
+    def eng_got(self, e, m, data, err=0):
+        self.emit("egot", e, m, data & ones(32), int(err))
+
+    def eng_repair_check(self, e, m, value):
+        self.emit("erepchk", e, m, value & ones(32))
+
+    def eng_reads(self, e, offset, count):
+        self.emit("ereads", e, offset, count)
+
+    def eng_counts(self, e, reads, writes=0, errors=0):
+        self.emit("ecount", e, reads, writes, errors)
+
+    def eng_worst(self, e, limit):
+        self.emit("eworst", e, limit)
+
+    def eng_last_length(self, e, cycles):
+        """Cycles of the engine's last transfer, setup and pready cycles counted."""
+        self.emit("elen", e, cycles)
+
+    # fuse array
+
+    def fuse_clear(self):
+        self.fuse = {}
+        self.emit("fclr")
+
+    def fuse_word(self, addr, value):
+        self.fuse[addr] = value & ones(32)
+        self.emit("fw", addr, value & ones(32))
+
+    def fuse_record(self, pair, engine, macro, word, marker=True, void=False):
+        self.fuse_word(2 * pair, header(engine, macro, word, marker, void))
+        self.fuse_word(2 * pair + 1, word)
+
+    def fuse_check(self, addr, value):
+        self.emit("fchk", addr, value & ones(32))
+
+    def fuse_check_image(self, image=None):
+        image = self.fuse if image is None else image
+        for addr in range(self.cfg.fuse_words):
+            self.fuse_check(addr, image.get(addr, 0))
+
+    def fuse_never(self, addr, mask):
+        self.emit("fnever", addr, mask)
+
+    def fuse_extra(self, addr, mask):
+        self.emit("fextra", addr, mask)
+
+    def fuse_read_error(self, addr, count=0xFFFF):
+        """The next count reads of addr answer with an error (0xFFFF: every read)."""
+        self.emit("frderr", addr, count)
+
+    def fuse_program_error(self, addr, count=0xFFFF):
+        self.emit("fpgerr", addr, count)
+
+    def fuse_latency(self, rd_low, rd_high=None, pg_low=None, pg_high=None):
+        rd_high = rd_low if rd_high is None else rd_high
+        pg_low = rd_low if pg_low is None else pg_low
+        pg_high = pg_low if pg_high is None else pg_high
+        self.emit("flat", rd_low, rd_high, pg_low, pg_high)
+
+    def fuse_cut(self, steps):
+        """Freeze the image after steps program acknowledges from now."""
+        self.emit("fcut", steps)
+
+    def fuse_thaw(self):
+        self.emit("fthaw")
+
+    def fuse_dump(self):
+        self.emit("fdump")
+
+    def fuse_steps(self, count):
+        """Program acknowledges since the last fuse_log_clear."""
+        self.emit("fsteps", count)
+
+    def fuse_step(self, index, addr, data):
+        self.emit("fstep", index, addr, data & ones(32))
+
+    def fuse_log_clear(self):
+        self.emit("flogclr")
+
+    def record_steps(self, first, pair, engine, macro, word):
+        """Check the five program steps of a record written without a fault,
+        from step index first."""
+        hdr = header(engine, macro, word)
+        self.fuse_step(first, 2 * pair + 1, word)
+        self.fuse_step(first + 1, 2 * pair, hdr & ~(MARKER | VOID))
+        self.fuse_step(first + 2, 2 * pair, MARKER)
+
+    # store
+
+    def parity_error(self, e, m, bits=1):
+        """Flip bits of store word (e, m) in the RAM, bit 0 by default."""
+        self.emit("par", 24 * e + m, bits & ones(34))
+
+    # measures
+
+    def mark(self):
+        self.emit("tmark")
+
+    def measure_time(self, name, limit):
+        """Cycles since mark()."""
+        self.emit("mtime", limit, name)
+
+    def measure_ready(self, name, limit):
+        """Cycles from the last release of rst_ni to repair_ready_o."""
+        self.emit("mready", limit, name)
+
+    def measure_worst(self, name, limit, mask=None):
+        """Worst fuse answer of the engines of mask, in cycles from the first
+        cycle a request is seen with repair_ready_o high to its acknowledge,
+        both counted."""
+        self.emit("mworst", ones(self.neng) if mask is None else mask, limit, name)
+
+    def measure_access(self, name, limit):
+        """Access cycles of the last APB transfer."""
+        self.emit("maccess", limit, name)
+
+    # host TAP and ports
+
+    def port_ready(self, mask):
+        self.emit("pready", mask)
+
+    def tck(self, half_ps):
+        self.emit("tck", half_ps)
+
+    def tap_trst(self):
+        self.emit("trst")
+
+    def trst_pulse(self, delay_ps, width_ps):
+        self.emit("trstbg", delay_ps, width_ps)
+
+    def tap_tms_reset(self):
+        self.emit("tapreset")
+
+    def tck_idle(self, cycles):
+        self.emit("tckidle", cycles)
+
+    def ir_scan(self, length, din, expected=0, care=0):
+        self.emit("ir", length, din, expected, care)
+
+    def dr_scan(self, length, din, expected=0, care=0):
+        self.emit("dr", length, din, expected, care)
+
+    def tap_idcode(self):
+        self.ir_scan(4, IR_IDCODE, IR_CAPTURE, 0xF)
+        self.dr_scan(32, 0, self.cfg.idcode, ones(32))
+
+
+def load_case(path):
+    spec = importlib.util.spec_from_file_location(
+        "hub_case_" + os.path.basename(path)[:-3], path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def generate(path, out_dir):
+    """Build one case into its stimulus file; returns the Test."""
+    module = load_case(path)
+    name = os.path.basename(path)[:-3]
+    test = Test(name, getattr(module, "CONFIG", "default"), getattr(module, "BENCH", "hub"))
+    test.options["seed"] = getattr(module, "SEED", 1)
+    test.options["max_cycles"] = getattr(module, "MAX_CYCLES", 2_000_000)
+    test.options["random_init"] = getattr(module, "RANDOM_INIT", False)
+    module.build(test)
+    with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
+        handle.write(test.text())
+    return test
