@@ -1,7 +1,8 @@
-import collections
 import importlib.util
 import os
 import random
+
+import cmb_hub_model as hm
 
 # hub registers
 ID = 0x000
@@ -94,11 +95,7 @@ IR_HUBNET = 0b0111
 IR_BYPASS = 0b1111
 IR_CAPTURE = 0b0101
 
-Config = collections.namedtuple("Config", "neng nchild fuse_words idcode")
-CONFIGS = {
-    "default": Config(8, 3, 256, 0x1CB2_0001),
-    "small": Config(2, 1, 16, 0x1CB2_0001),
-}
+CONFIGS = hm.CONFIGS
 
 # the benches a case can run on
 BENCHES = {"hub": "dv/tb/tb_hub_top.f", "post": "dv/tb/tb_hub_post.f"}
@@ -108,59 +105,10 @@ def ones(n):
     return (1 << n) - 1
 
 
-def crc8(value, bits):
-    """CRC-8, polynomial 8'h07, initial 8'hFF, MSB first, no reflection."""
-    crc = 0xFF
-    for i in reversed(range(bits)):
-        top = (crc >> 7 & 1) ^ (value >> i & 1)
-        crc = (crc << 1) & 0xFF
-        if top:
-            crc ^= 0x07
-    return crc
-
-
 def header(engine, macro, word, marker=True, void=False):
     """Header of a record of word for (engine, macro)."""
-    body = (engine & 0x7) << 13 | (macro & 0x1F) << 8
-    crc = crc8((body >> 8) << 32 | (word & ones(32)), 56)
-    return (MARKER if marker else 0) | (VOID if void else 0) | body | crc
-
-
-def parity_bits(word):
-    """Bits 33:32 of a store RAM word: even parity of bits 31:16 and 15:0."""
-    low = bin(word & 0xFFFF).count("1") & 1
-    high = bin(word >> 16 & 0xFFFF).count("1") & 1
-    return high << 1 | low
-
-
-LoadResult = collections.namedtuple("LoadResult", "store next_free bad")
-
-
-def expect_load(cfg, image, read_errors=()):
-    """Store words, next free word and bad pairs of a load of image (a dict of
-    word index to value); read_errors holds the word indices that answer with
-    an error in this load."""
-    store = {}
-    bad = 0
-    last_used = -1
-    for pair in range(cfg.fuse_words // 2):
-        hdr_at, word_at = 2 * pair, 2 * pair + 1
-        hdr, word = image.get(hdr_at, 0), image.get(word_at, 0)
-        hdr_err, word_err = hdr_at in read_errors, word_at in read_errors
-        if not hdr_err and not word_err and hdr == 0 and word == 0:
-            continue
-        last_used = pair
-        if not hdr_err and hdr & VOID:
-            continue
-        engine, macro = hdr >> 13 & 0x7, hdr >> 8 & 0x1F
-        valid = (not hdr_err and not word_err and hdr >> 30 == 3 and hdr & 0x1FFF_0000 == 0
-                 and engine < cfg.neng and macro < MACROS
-                 and header(engine, macro, word) == hdr)
-        if valid:
-            store[(engine, macro)] = word
-        else:
-            bad += 1
-    return LoadResult(store, 2 * (last_used + 1), min(bad, 255))
+    record = hm.Record(engine, macro, word, marker=3 if marker else 0, void=void)
+    return record.header()
 
 
 class Test:
@@ -271,6 +219,14 @@ class Test:
         """Access cycles of the last transfer, pready_o's cycle counted."""
         self.emit("acc", low, low if high is None else high)
 
+    def access_clear(self):
+        """Forget the longest access so far."""
+        self.emit("accclr")
+
+    def measure_longest_access(self, name, limit):
+        """Access cycles of the longest APB transfer since access_clear."""
+        self.emit("maccmax", limit, name)
+
     def command(self, bits, err=0):
         self.write(CTRL, bits, err)
 
@@ -370,6 +326,7 @@ class Test:
         self.emit("fpgerr", addr, count)
 
     def fuse_latency(self, rd_low, rd_high=None, pg_low=None, pg_high=None):
+        """Acknowledge in cycle low to high of a request, the first counted."""
         rd_high = rd_low if rd_high is None else rd_high
         pg_low = rd_low if pg_low is None else pg_low
         pg_high = pg_low if pg_high is None else pg_high
@@ -396,12 +353,28 @@ class Test:
         self.emit("flogclr")
 
     def record_steps(self, first, pair, engine, macro, word):
-        """Check the five program steps of a record written without a fault,
+        """Check the three program steps of a record written without a fault,
         from step index first."""
-        hdr = header(engine, macro, word)
+        record = hm.Record(engine, macro, word)
         self.fuse_step(first, 2 * pair + 1, word)
-        self.fuse_step(first + 1, 2 * pair, hdr & ~(MARKER | VOID))
+        self.fuse_step(first + 1, 2 * pair, record.body())
         self.fuse_step(first + 2, 2 * pair, MARKER)
+
+    def fuse_image(self, image):
+        """Preload a whole image (a list of words), clearing the array first."""
+        self.fuse_clear()
+        for addr, word in enumerate(image):
+            if word:
+                self.fuse_word(addr, word)
+
+    def check_hub(self, hub, store=True, skip=()):
+        """Read every register of the model hub, and every store word with store,
+        and compare; the model's own reads of parity errors raise its events."""
+        for offset in hub.register_offsets(store):
+            if offset in skip:
+                continue
+            value, err = hub.read(offset)
+            self.read(offset, value, err=err)
 
     # store
 

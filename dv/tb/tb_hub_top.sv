@@ -530,6 +530,7 @@ module tb_hub_top;
 
   // host apb master
   int last_access_cycles;
+  int longest_access;
   logic [31:0] last_rdata;
   bit last_err;
 
@@ -583,6 +584,7 @@ module tb_hub_top;
     pwdata = '0;
     pstrb = '0;
     last_access_cycles = access;
+    if (access > longest_access) longest_access = access;
     last_rdata = rdata;
     last_err = err;
     if (trace) begin
@@ -989,6 +991,12 @@ module tb_hub_top;
         "wrs": if (read_args(4)) apb_write(arg[0][15:0], arg[1][31:0], arg[2][3:0], arg[3][0]);
         "rd": if (read_args(4)) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][0]);
         "poll": if (read_args(4)) poll(arg[0][15:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
+        "accclr": longest_access = 0;
+        "maccmax":
+        if (read_args(1)) begin
+          text = read_word();
+          measure(text, longest_access, longint'(arg[0]), "cycles");
+        end
         "acc":
         if (read_args(2)) begin
           if (last_access_cycles < int'(arg[0]) || last_access_cycles > int'(arg[1])) begin
@@ -1081,6 +1089,7 @@ module tb_hub_top;
     mark_at = 0;
     bg_busy = 0;
     last_access_cycles = 0;
+    longest_access = 0;
 `ifdef HUB_POST
     post_worst = -1;
 `endif
