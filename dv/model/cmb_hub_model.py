@@ -3,6 +3,9 @@ import sys
 from dataclasses import dataclass, field
 
 
+import cmb_hub_scan
+
+
 class ModelError(Exception):
     """The model cannot predict the result the test asks for."""
 
@@ -887,6 +890,15 @@ class Hub:
             model.regs[offset] = data
             return 0, False
         return model.read(offset), False
+
+
+# the scan path and the link state, so that the hub has one model; the TCK side's
+# own Hub and ModelError keep their names with a Scan prefix
+ScanHub = cmb_hub_scan.Hub
+ScanModelError = cmb_hub_scan.ModelError
+for _name in dir(cmb_hub_scan):
+    if not _name.startswith("_") and _name not in globals():
+        globals()[_name] = getattr(cmb_hub_scan, _name)
 
 
 def main(argv=None):

@@ -763,6 +763,43 @@ def test_link_lost_on_power_loss():
     assert hub.event == hm.EV_LINK_LOST | hm.EV_LINK_REFUSED
 
 
+def test_scan_model_is_exported():
+    import cmb_hub_scan
+    assert hm.ScanHub is cmb_hub_scan.Hub and hm.Session is cmb_hub_scan.Session
+    assert hm.PortTap is cmb_hub_scan.PortTap and hm.Hub is not cmb_hub_scan.Hub
+    assert hm.IR_HUBNET == 0b0111 and hm.EV_LINK_LOST == cmb_hub_scan.EV_LINK_LOST
+
+
+def test_power_pulse_with_tck_stopped():
+    taps = [hm.PortTap(length, 0x2000_0001 | port << 12, 3)
+            for port, length in enumerate((3, 5, 4, 6, 2))]
+    scan = hm.ScanHub(neng=2, nchild=1, ports=taps)
+    session = hm.Session(scan)
+    session.trst(1)
+    session.tms_reset()
+    session.select(hm.IR_HUBNET)
+    session.hubnet(0b01010)
+    session.idle(2)
+    assert scan.link_register() == 0b01010 and scan.ir_path_length() == 4 + 5 + 6
+
+    # power of port 3 drops and returns with no TCK edge between
+    session.pg_pulse(0, 3, width_ps=1000, stopped_ps=50_000)
+    assert scan.link_register() == 0b01010
+    session.idle(1)
+    assert scan.link_register() == 0b00010 and not scan.in_path(3)
+    assert scan.link_events & hm.EV_LINK_LOST and scan.ir_path_length() == 4 + 5
+    session.idle(2)
+    assert scan.port_trst(3) == 1 and taps[3].state == hm.RTI
+
+    # the rest of the path scans with its own length
+    assert len(session.select(hm.IR_HUBNET)) == 4 + 5
+    hub = Hub(SMALL)
+    hub.links = scan.link_register()
+    hub.event = 0
+    hub.raise_event(scan.link_events)
+    assert hub.read(hm.LINK) == (0b00010, False) and hub.event == hm.EV_LINK_LOST
+
+
 def test_cli():
     assert hm.main(["--cfg", "small", "--record", "1", "4", "0x8380_0000"]) == 0
 
