@@ -72,17 +72,30 @@ module cmb_hub_apb
   end
 
   // next transfer, turns between the two requesters
-  logic      bus_free;
-  logic      pick;
-  logic      pick_pass;
-  ebus_req_t next_req;
-  logic      next_live;
+  // Engine checks and selects are decoded for both requesters and chosen after, which keeps the
+  // pass-through's setup phase off a long path.
+  logic                 bus_free;
+  logic                 pick;
+  logic                 pick_pass;
+  ebus_req_t            next_req;
+  logic                 pass_live;
+  logic                 collect_live;
+  logic                 next_live;
+  logic      [NENG-1:0] pass_sel;
+  logic      [NENG-1:0] collect_sel;
+  logic      [NENG-1:0] next_sel;
 
-  assign bus_free  = state_q == BUS_IDLE || done;
+  assign pass_live = 32'(pass_req_i.eng) < NENG && eng_rst_ni[pass_req_i.eng[ENG_W-1:0]];
+  assign collect_live = 32'(collect_req_i.eng) < NENG && eng_rst_ni[collect_req_i.eng[ENG_W-1:0]];
+  assign pass_sel = NENG'(1) << pass_req_i.eng;
+  assign collect_sel = NENG'(1) << collect_req_i.eng;
+
+  assign bus_free = state_q == BUS_IDLE || done;
   assign pick_pass = pass_req_i.valid && (!collect_req_i.valid || !last_pass_q);
-  assign next_req  = pick_pass ? pass_req_i : collect_req_i;
-  assign pick      = bus_free && next_req.valid;
-  assign next_live = 32'(next_req.eng) < NENG && eng_rst_ni[next_req.eng[ENG_W-1:0]];
+  assign next_req = pick_pass ? pass_req_i : collect_req_i;
+  assign next_live = pick_pass ? pass_live : collect_live;
+  assign next_sel = pick_pass ? pass_sel : collect_sel;
+  assign pick = bus_free && next_req.valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,7 +124,7 @@ module cmb_hub_apb
         // an engine in reset gets no transfer, only an error answer in the next cycle
         if (next_live) begin
           state_q <= BUS_SETUP;
-          sel_q   <= NENG'(1) << next_req.eng;
+          sel_q   <= next_sel;
         end else begin
           state_q <= BUS_REFUSE;
           sel_q   <= '0;

@@ -111,18 +111,21 @@ module cmb_hub_collect
   logic                                   go;
 
   assign period_on = period_i != '0;
-  assign reach = period_on && ready_i && (count_q == period_i - PERIOD_W'(1));
+  assign reach = period_on && ready_i && ({1'b0, count_q} + 1'b1 >= {1'b0, period_i});
   assign go_ctrl = start_i && phase_q == C_IDLE;
-  assign go_periodic = (reach || due_q) && phase_q == C_IDLE && ready_i && !other_busy_i &&
-      !start_i && !cmd_write_i;
+  assign go_periodic = due_q && phase_q == C_IDLE && ready_i && !other_busy_i && !start_i &&
+      !cmd_write_i;
   assign go = go_ctrl || go_periodic;
 
+  // The counter is loaded with one at a collect start, so that with the registered due flag a
+  // periodic collect starts COLLECT_PERIOD cycles after the last one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       due_q   <= 1'b0;
     end else begin
-      if (period_we_i || go || reach) count_q <= '0;
+      if (period_we_i || (reach && !go)) count_q <= '0;
+      else if (go) count_q <= PERIOD_W'(1);
       else if (period_on && ready_i) count_q <= count_q + PERIOD_W'(1);
 
       // a collect that falls due while another command runs waits for its end

@@ -178,7 +178,7 @@ module cmb_hub_regs
 
   // the request falls in the cycle of its done, as the engine bus expects
   always_comb begin
-    pass_req_o = pass_now.valid ? pass_now : pass_q;
+    pass_req_o = apb_pass_q ? pass_q : pass_now;
     if (pass_rsp_i.done) pass_req_o.valid = 1'b0;
   end
 
