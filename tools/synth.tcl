@@ -16,6 +16,11 @@ set units {
   lbist_misr  {u_misr.*}
   lbist_seq   {u_seq.* u_dump.*}
   lbist_ctrl  {u_ctrl.*}
+  hub_regs    {u_regs.*}
+  hub_bus     {u_apb.* u_collect.*}
+  hub_store   {u_store.*}
+  hub_fuse    {u_fuse.* u_serve.*}
+  hub_access  {u_access.* u_link.*}
 }
 
 # functional paths through the collars, engine and macro ports
@@ -138,7 +143,14 @@ set include_options {}
 foreach folder $includes {
   lappend include_options -include $folder
 }
-read_rtl -top $top {*}$include_options {*}$files
+# macro defines of the top, from the make include
+set define_options {}
+if {[info exists ::env(SYNTH_DEFINES)]} {
+  foreach name $::env(SYNTH_DEFINES) {
+    lappend define_options -define $name
+  }
+}
+read_rtl -top $top {*}$include_options {*}$define_options {*}$files
 read_sdc $sdc
 
 synthesize
