@@ -280,8 +280,9 @@ class Test:
     def eng_reads(self, e, offset, count):
         self.emit("ereads", e, offset, count)
 
-    def eng_counts(self, e, reads, writes=0, errors=0):
-        self.emit("ecount", e, reads, writes, errors)
+    def eng_counts(self, e, reads=None, writes=0, errors=0):
+        """Transfers the engine has answered since eng_log_clear; None is not checked."""
+        self.emit("ecount", e, *(ones(32) if n is None else n for n in (reads, writes, errors)))
 
     def eng_worst(self, e, limit):
         self.emit("eworst", e, limit)
@@ -289,6 +290,42 @@ class Test:
     def eng_last_length(self, e, cycles):
         """Cycles of the engine's last transfer, setup and pready cycles counted."""
         self.emit("elen", e, cycles)
+
+    def field(self, hub, e, m, repair=None, origin=None):
+        """Set an engine's REPAIRm and ORIGINm in the testbench and in the model hub."""
+        if repair is not None:
+            hub.engines[e].repair[m] = repair & ones(32)
+            self.eng_repair(e, m, repair)
+        if origin is not None:
+            hub.engines[e].origin[m] = origin & ones(32)
+            self.eng_origin(e, m, origin)
+
+    def engines_loaded(self, hub, mask=None):
+        """The model's side of every engine of mask loading its words."""
+        mask = ones(self.neng) if mask is None else mask
+        for e in range(self.neng):
+            if mask >> e & 1:
+                hub.engine_load(e)
+
+    def run_command(self, hub, bits, done, limit=20_000):
+        """Write a command that is expected to be taken, and wait for its DONE
+        event through irq_o; the model runs it too. The DONE event is cleared
+        first, and IRQ_EN is left at done."""
+        self.write(IRQ_EN, 0)
+        hub.write(IRQ_EN, 0)
+        self.write(EVENT, done)
+        hub.write(EVENT, done)
+        self.write(IRQ_EN, done)
+        hub.write(IRQ_EN, done)
+        self.write(CTRL, bits)
+        hub.write(CTRL, bits)
+        self.wait_output("irq", 1, limit)
+        return hub.last
+
+    def collect_reads(self, result):
+        """Check each engine's read count against a model collect."""
+        for e in range(self.neng):
+            self.eng_counts(e, sum(1 for engine, _ in result.reads if engine == e), None, None)
 
     # fuse array
 

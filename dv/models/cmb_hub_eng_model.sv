@@ -177,7 +177,7 @@ module cmb_hub_eng_model #(
           access_count <= access_count + 1;
         end
       end else begin
-        if (penable_i === 1'b1) report("penable without psel");
+        // penable is shared by every engine, so it is checked with psel alone
         if (in_setup_q) report("setup phase not followed by an access phase");
         in_setup_q <= 1'b0;
         access_count <= 0;
