@@ -501,7 +501,8 @@ module tb_hub_top;
       if (!$onehot0(eng_psel)) bus_fail($sformatf("engine bus psel %b", eng_psel));
       if (eng_penable === 1'b1 && eng_psel == '0) bus_fail("engine bus penable without psel");
       if (bus_sel_q != '0 && (bus_sel_q & bus_rst_q) != '0) begin
-        if (eng_psel != '0 || eng_penable) begin
+        // read as the cut engine's select and penable low; a setup to another engine may follow
+        if ((eng_psel & bus_sel_q) != '0 || eng_penable) begin
           bus_fail($sformatf("engine bus transfer to %b not ended in the cycle after its reset",
                              bus_sel_q));
         end
