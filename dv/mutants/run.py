@@ -202,15 +202,23 @@ def base_folder(test):
     return "base_" + slug
 
 
-def simulate_case(args, folder, case):
-    """Build the logic BIST testbench, then run its top-level cases (comma-separated) through its runner."""
+# top-level cases of a block: its runner and testbench
+CASE_RUNNERS = {
+    "lbist": ("run_lbist_tests.py", "tb_lbist_top"),
+    "hub": ("run_hub_tests.py", "tb_hub_top"),
+}
+
+
+def simulate_case(args, folder, block, case):
+    """Build a block's testbench, then run its top-level cases (comma-separated) through its runner."""
+    runner, bench = CASE_RUNNERS[block]
     cases = case.split(",")
-    outcome = elaborate(args, folder, "tb_lbist_top")
+    outcome = elaborate(args, folder, bench)
     if outcome is not None:
         return outcome
     took = 0.0
-    command = [sys.executable, os.path.join("dv", "run_lbist_tests.py"), "--sim", "sim",
-               "--sim-cmd", args.sim + " {plusargs}", "--build", os.path.join(folder, "lbist"),
+    command = [sys.executable, os.path.join("dv", runner), "--sim", "sim",
+               "--sim-cmd", args.sim + " {plusargs}", "--build", os.path.join(folder, block),
                "--jobs", "1", "--timeout", str(args.timeout), *cases]
     sim_log = os.path.join(folder, "sim.log")
     code, outcome_took = run_command(command, folder, sim_log, args.timeout + 30)
@@ -247,9 +255,10 @@ def elaborate(args, folder, test):
 
 def simulate(args, folder, test):
     """Build and run one testbench in a prepared folder: pass, fail, no-build, timeout or error."""
-    # a test written lbist/<case>[,<case>...] names top-level cases of the logic BIST
-    if test.startswith("lbist/"):
-        return simulate_case(args, folder, test.split("/", 1)[1])
+    # a test written <block>/<case>[,<case>...] names top-level cases of that block
+    block, _, cases = test.partition("/")
+    if cases and block in CASE_RUNNERS:
+        return simulate_case(args, folder, block, cases)
     list_path = os.path.join(folder, "dv", "tb", test + ".f")
     if not os.path.exists(list_path):
         return "error", 0.0, f"no file list dv/tb/{test}.f"
