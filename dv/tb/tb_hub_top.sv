@@ -452,11 +452,17 @@ module tb_hub_top;
   assert property (p_fuse_quiet_in_reset)
   else fail("fuse request while rst_ni is low");
 
+  // An acknowledge may meet the first cycle of an engine reset, because a reset in
+  // the acknowledge cycle itself does not drop the answer.
   for (genvar e = 0; e < NENG; e++) begin : g_serve_check
+    logic taken_q;
+    always @(negedge clk) taken_q <= eng_fuse_req[e] === 1'b1 && eng_rst_n[e] === 1'b1;
+
     property p_ack_on_request;
       @(negedge clk) disable iff (!armed)
-          eng_fuse_ack[e] === 1'b1 |-> eng_fuse_req[e] === 1'b1 && eng_rst_n[e] === 1'b1 &&
-          rst_n === 1'b1 && repair_ready === 1'b1;
+          eng_fuse_ack[e] === 1'b1 |-> rst_n === 1'b1 && repair_ready === 1'b1 &&
+          ((eng_fuse_req[e] === 1'b1 && eng_rst_n[e] === 1'b1) ||
+           (eng_rst_n[e] === 1'b0 && taken_q));
     endproperty
     property p_error_data_zero;
       @(negedge clk) disable iff (!armed)
