@@ -105,6 +105,15 @@ def ones(n):
     return (1 << n) - 1
 
 
+def port_idcode(cfg, port):
+    """IDCODE of the TAP model on a link port of the testbench."""
+    base = 0x1CB0_0001 if port < cfg.neng else 0x1CB1_0001 if port < 2 * cfg.neng else 0x1CB2_0001
+    return base | port << 28
+
+
+PORT_IR_LEN = 4
+
+
 def header(engine, macro, word, marker=True, void=False):
     """Header of a record of word for (engine, macro)."""
     record = hm.Record(engine, macro, word, marker=3 if marker else 0, void=void)
@@ -446,6 +455,14 @@ class Test:
 
     def port_ready(self, mask):
         self.emit("pready", mask)
+
+    def ports_parked(self, mask):
+        """Ports whose TAP model checks that it is parked (every port at first)."""
+        self.emit("parked", mask)
+
+    def port_resets(self, port, count):
+        """TRST falls the port's TAP model has seen since time zero."""
+        self.emit("presets", port, count)
 
     def tck(self, half_ps):
         self.emit("tck", half_ps)

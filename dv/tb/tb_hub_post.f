@@ -33,6 +33,7 @@ rtl/cmb_top.sv
 dv/models/cmb_sram_2p_model.sv
 dv/models/cmb_sram_1p_model.sv
 dv/models/cmb_tap_driver.sv
+dv/models/cmb_hub_tap_model.sv
 dv/models/cmb_hub_eng_model.sv
 dv/models/cmb_hub_fuse_array.sv
 dv/tb/tb_hub_post.sv

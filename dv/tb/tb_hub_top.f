@@ -2,6 +2,7 @@
 -F rtl/cmb_hub_top.f
 +incdir+dv/models
 dv/models/cmb_tap_driver.sv
+dv/models/cmb_hub_tap_model.sv
 dv/models/cmb_hub_eng_model.sv
 dv/models/cmb_hub_fuse_array.sv
 dv/tb/tb_hub_top.sv

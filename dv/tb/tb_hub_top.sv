@@ -166,19 +166,41 @@ module tb_hub_top;
       .tdo_i  (tdo)
   );
 
-  // Port TAPs: a one-bit register on each port until the TAP models are wired in.
-  for (genvar p = 0; p < NPORT; p++) begin : g_port
-    logic shift_q;
-    logic tdo_q;
-    always @(posedge tck or negedge port_trst_n[p]) begin
-      if (!port_trst_n[p]) shift_q <= 1'b0;
-      else shift_q <= port_tdi[p];
-    end
-    always @(negedge tck or negedge port_trst_n[p]) begin
-      if (!port_trst_n[p]) tdo_q <= 1'b0;
-      else tdo_q <= shift_q;
-    end
-    assign port_tdo[p] = tdo_q;
+  // port TAPs: memory BIST, logic BIST and child hub IDCODEs, with the port
+  // number in the version field
+  logic [NPORT-1:0] port_parked;
+  int unsigned port_errors[NPORT];
+  int unsigned port_resets[NPORT];
+
+`ifdef HUB_POST
+  localparam int unsigned FIRST_TAP = 1;
+  always @(posedge tck) begin
+    port_errors[0] <= 0;
+    port_resets[0] <= 0;
+  end
+`else
+  localparam int unsigned FIRST_TAP = 0;
+`endif
+
+  for (genvar p = FIRST_TAP; p < NPORT; p++) begin : g_port
+    localparam logic [31:0] BASE = p < NENG ? 32'h1CB0_0001 : p < 2 * NENG ? 32'h1CB1_0001 :
+        32'h1CB2_0001;
+    cmb_hub_tap_model #(
+        .IR_LEN(4),
+        .IDCODE(BASE | 32'(p) << 28)
+    ) u_tap_model (
+        .tck_i(tck),
+        .trst_ni(port_trst_n[p]),
+        .tms_i(port_tms[p]),
+        .tdi_i(port_tdi[p]),
+        .tdo_o(port_tdo[p]),
+        .tdo_oe_o(),
+        .parked_i(port_parked[p]),
+        .state_o(),
+        .ir_o(),
+        .resets_o(port_resets[p]),
+        .errors_o(port_errors[p])
+    );
   end
 
   // fuse array
@@ -245,7 +267,7 @@ module tb_hub_top;
       .trst_ni(port_trst_n[0]),
       .tms_i(port_tms[0]),
       .tdi_i(port_tdi[0]),
-      .tdo_o(),
+      .tdo_o(port_tdo[0]),
       .psel_i(eng_psel[0]),
       .penable_i(eng_penable),
       .pwrite_i(eng_pwrite),
@@ -1013,6 +1035,14 @@ module tb_hub_top;
 
         // tap
         "pready": if (read_args(1)) port_ready = arg[0][NPORT-1:0];
+        "parked": if (read_args(1)) port_parked = arg[0][NPORT-1:0];
+        "presets":
+        if (read_args(2)) begin
+          if (port_resets[int'(arg[0])] != int'(arg[1])) begin
+            fail($sformatf("port %0d TAP reset %0d times, expected %0d", arg[0],
+                           port_resets[int'(arg[0])], arg[1]));
+          end
+        end
         "tck": if (read_args(1)) u_tap.set_half_period(int'(arg[0]));
         "trst": u_tap.reset_trst();
         "trstbg": if (read_args(2)) u_tap.pulse_trst(int'(arg[0]), int'(arg[1]));
@@ -1064,6 +1094,9 @@ module tb_hub_top;
     for (int e = 0; e < NENG; e++) model_errors += eng_errors[e];
     if (model_errors != 0) fail($sformatf("%0d engine model errors", model_errors));
     if (u_fuse.errors() != 0) fail($sformatf("%0d fuse array errors", u_fuse.errors()));
+    for (int p = 0; p < NPORT; p++) begin
+      if (port_errors[p] != 0) fail($sformatf("port %0d TAP: %0d errors", p, port_errors[p]));
+    end
     if (x_cycles != 0) begin
       $display("unknown outputs in %0d cycles, first %0d, last %0d", x_cycles, x_first, x_last);
     end
@@ -1082,6 +1115,7 @@ module tb_hub_top;
     rst_n = 1'b1;
     eng_rst_n = '1;
     port_ready = '1;
+    port_parked = '1;
     errors = 0;
     first_error = "";
     armed = 1'b0;
