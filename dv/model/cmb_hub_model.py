@@ -355,6 +355,15 @@ class FuseArray:
     def copy_image(self):
         return list(self.words)
 
+    def set_read_error(self, address, count):
+        """As the testbench's array does it: the count replaces any count left."""
+        self.read_errors = [entry for entry in self.read_errors if entry[0] != address]
+        self.read_errors.append([address, count])
+
+    def set_program_error(self, address, count):
+        self.program_errors = [entry for entry in self.program_errors if entry[0] != address]
+        self.program_errors.append([address, count])
+
     def _take(self, entries, at, count, address):
         fail = count in at
         for entry in entries:
@@ -890,6 +899,287 @@ class Hub:
             model.regs[offset] = data
             return 0, False
         return model.read(offset), False
+
+
+class Traffic:
+    """Random transactions on the hub's repair side, each emitted through a stimulus
+    object t (the testbench's stimulus API) with its expected values from a Hub.
+
+    Words whose parity is flipped are never read or written through the window and
+    never made DIRTY, and PARITY_ERR is left out of the event checks while one of
+    them is in the store, because the specification leaves those outcomes open."""
+
+    KINDS = ("load", "reload", "window", "collect", "program", "serve", "refused",
+             "registers", "pass")
+
+    def __init__(self, t, rng, faults=False):
+        self.t = t
+        self.rng = rng
+        self.faults = faults
+        self.cfg = CONFIGS[t.cfg_name]
+        self.hub = Hub(self.cfg)
+        self.corrupted = set()
+        self.ready_mode = ["auto"] * self.cfg.neng
+
+    # checks
+    def event_care(self):
+        return EVENT_MASK & ~(EV_PARITY_ERR if self.corrupted else 0)
+
+    def check_events(self):
+        t, hub = self.t, self.hub
+        t.read(EVENT, hub.event, self.event_care())
+        t.write(EVENT, EVENT_MASK)
+        hub.write(EVENT, EVENT_MASK)
+
+    def check_registers(self, store_sample=0):
+        t, hub = self.t, self.hub
+        for offset in hub.register_offsets(store=False):
+            if offset == EVENT:
+                continue
+            value, err = hub.read(offset)
+            t.read(offset, value, err=err)
+        words = [index for index in range(self.cfg.nword) if index not in self.corrupted]
+        for index in sorted(self.rng.sample(words, min(store_sample, len(words)))):
+            value, err = hub.read(STORE(*divmod(index, MACROS)))
+            t.read(STORE(*divmod(index, MACROS)), value, err=err)
+        t.idle(2)
+        t.outputs(ready=True, irq=hub.irq if not self.corrupted else None, hub_err=hub.hub_err)
+        self.check_events()
+
+    def access(self, offset, value):
+        err = self.hub.write(offset, value)
+        self.t.write(offset, value, err=err)
+
+    def command(self, bit, done, limit=200_000):
+        t, hub = self.t, self.hub
+        t.write(EVENT, EVENT_MASK)
+        hub.write(EVENT, EVENT_MASK)
+        t.write(CTRL, bit)
+        t.poll(EVENT, done, done, limit)
+        return hub.command(bit)
+
+    def check_fuses(self):
+        for address, word in enumerate(self.hub.fuse.words):
+            self.t.fuse_check(address, word)
+
+    # transactions
+    def load(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        image = random_image(cfg, rng, rng.randrange(1, cfg.fuse_words // 2))
+        errors = random_read_errors(cfg, rng, image, rng.randrange(0, 4)) if self.faults else []
+        t.note(f"load of {sum(1 for word in image if word)} words")
+        t.fuse_clear()
+        for address, word in enumerate(image):
+            if word:
+                t.fuse_word(address, word)
+        for address, count in errors:
+            t.fuse_read_error(address, count)
+        hub.fuse = FuseArray(cfg, image)
+        hub.fuse.read_errors = [[address, count] for address, count in errors]
+        hub.power_on()
+        self.corrupted.clear()
+        t.reset(4)
+        t.wait_ready(3_000)
+        self.check_registers(store_sample=24)
+
+    def reload(self):
+        t, hub, rng = self.t, self.hub, self.rng
+        if self.faults and rng.random() < 0.5:
+            for address, count in random_read_errors(self.cfg, rng, hub.fuse.words, 2):
+                t.fuse_read_error(address, count)
+                hub.fuse.set_read_error(address, count)
+        t.note("reload")
+        self.command(RELOAD, EV_LOAD_DONE)
+        self.corrupted.clear()
+        self.check_registers(store_sample=24)
+
+    def window(self):
+        hub, rng = self.hub, self.rng
+        t = self.t
+        t.note("window")
+        for _ in range(rng.randrange(1, 8)):
+            index = rng.randrange(self.cfg.nword)
+            if index in self.corrupted:
+                continue
+            engine, macro = divmod(index, MACROS)
+            if rng.random() < 0.5:
+                value, err = hub.read(STORE(engine, macro))
+                t.read(STORE(engine, macro), value, err=err)
+            word = hub.store[index] if rng.random() < 0.5 else random_word(rng)
+            self.access(STORE(engine, macro), word)
+        self.check_registers()
+
+    def collect(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        t.note("collect")
+        for _ in range(rng.randrange(0, 10)):
+            engine, macro = rng.randrange(cfg.neng), rng.randrange(MACROS)
+            word = random_word(rng)
+            origin = rng.choice((0, 0, 0, ORIGIN_PENDING, ORIGIN_UNREPAIRABLE,
+                                 ORIGIN_PENDING | ORIGIN_UNREPAIRABLE))
+            if hub.index(engine, macro) in self.corrupted:
+                continue
+            hub.engines[engine].repair[macro] = word
+            hub.engines[engine].origin[macro] = origin
+            t.eng_repair(engine, macro, word)
+            t.eng_origin(engine, macro, origin)
+        mask = rng.choice((ones(cfg.neng), rng.getrandbits(cfg.neng)))
+        self.access(COLLECT_MASK, mask)
+        errors = []
+        cut = None
+        if self.faults:
+            engine = rng.randrange(cfg.neng)
+            choice = rng.randrange(4)
+            if choice == 0:
+                offset = rng.choice((ENG_STATUS, ENG_REPAIR(rng.randrange(MACROS)),
+                                     ENG_ORIGIN(rng.randrange(MACROS))))
+                t.eng_pslverr(engine, offset)
+                hub.engines[engine].pslverr_offsets.add(offset)
+                errors.append((engine, offset))
+            elif choice == 1:
+                ready = rng.random() < 0.5
+                t.eng_ready(engine, ready)
+                hub.engines[engine].mem_ready = ready
+                self.ready_mode[engine] = ready
+            elif choice == 2 and mask >> engine & 1 and hub.engines[engine].mem_ready:
+                macro = rng.randrange(MACROS)
+                t.engine_reset_on(engine, ENG_REPAIR(macro), 4, 20_000)
+                hub.engines[engine].reset_before_read = 1 + 2 * macro
+                cut = engine
+        self.command(COLLECT, EV_COLLECT_DONE)
+        for engine, offset in errors:
+            t.eng_pslverr(engine, offset, False)
+            hub.engines[engine].pslverr_offsets.discard(offset)
+        if cut is not None:
+            t.bg_wait()
+            t.wait_loaded(1 << cut, 5_000)
+            hub.engines[cut].reset_before_read = None
+            self.answers(cut)
+        self.check_registers(store_sample=8)
+
+    def program(self):
+        t, hub, rng = self.t, self.hub, self.rng
+        if self.faults and hub.fuse_next + 2 <= self.cfg.fuse_words:
+            address = hub.fuse_next + rng.randrange(min(6, self.cfg.fuse_words - hub.fuse_next))
+            choice = rng.randrange(4)
+            if choice == 0:
+                mask = 1 << rng.randrange(32)
+                t.fuse_never(address, mask)
+                hub.fuse.unblowable[address] = mask
+            elif choice == 1:
+                t.fuse_program_error(address, 1)
+                hub.fuse.set_program_error(address, 1)
+            elif choice == 2:
+                t.fuse_read_error(address, 1)
+                hub.fuse.set_read_error(address, 1)
+            else:
+                mask = 1 << rng.randrange(32)
+                t.fuse_extra(address, mask)
+                hub.fuse.extra[address] = mask
+        t.note("program")
+        t.fuse_log_clear()
+        self.command(PROGRAM, EV_PROG_DONE)
+        programs = [op for op in hub.last.ops if op[0] == "pg"]
+        t.fuse_steps(len(programs))
+        for step, (_, address, data, _) in enumerate(programs):
+            t.fuse_step(step, address, data)
+        self.check_fuses()
+        self.check_registers()
+
+    def answers(self, engine):
+        for macro, (data, err) in enumerate(self.hub.engine_load(engine)):
+            self.t.eng_got(engine, macro, data, err)
+        if self.ready_mode[engine] == "auto":
+            self.hub.engines[engine].mem_ready = True
+
+    def serve(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        engines = rng.sample(range(cfg.neng), rng.randrange(1, cfg.neng + 1))
+        if self.faults and rng.random() < 0.5:
+            candidates = [index for index in range(cfg.nword)
+                          if not hub.dirty[index] and index // MACROS in engines
+                          and index not in self.corrupted]
+            index = rng.choice(candidates) if candidates else None
+            if index is not None:
+                bits = 1 << rng.randrange(34)
+                t.parity_error(*divmod(index, MACROS), bits)
+                hub.corrupt(*divmod(index, MACROS), bits & 0xFFFF_FFFF, bits >> 32)
+                self.corrupted.add(index)
+        mask = sum(1 << engine for engine in engines)
+        t.note(f"engines {mask:x} load")
+        t.engine_reset(mask, rng.randrange(1, 6))
+        t.wait_loaded(mask, 5_000)
+        for engine in engines:
+            self.answers(engine)
+        self.check_registers()
+
+    def refused(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        choices = [(False, 0x02C, 0xF), (False, 0x03C, 0xF), (True, 0x0A0, 0xF),
+                   (False, 0x3FC, 0xF), (True, ID, 0xF), (True, STATUS, 0xF),
+                   (True, FUSE_NEXT, 0xF), (True, LOAD_ERR_CNT, 0xF), (True, LINK, 0xF),
+                   (True, DIRTY(rng.randrange(cfg.neng)), 0xF),
+                   (True, HELD(rng.randrange(cfg.neng)), 0xF),
+                   (True, UNREP(rng.randrange(cfg.neng)), 0xF),
+                   (False, STORE(rng.randrange(cfg.neng), rng.randrange(24, 32)), 0xF),
+                   (True, STORE(rng.randrange(cfg.neng), rng.randrange(24, 32)), 0xF),
+                   (True, COLLECT_MASK, rng.randrange(15)), (True, IRQ_EN, rng.randrange(15)),
+                   (False, ENGINE_WINDOW * (cfg.neng + 1), 0xF)]
+        candidates = [index for index in range(cfg.nword) if index not in self.corrupted]
+        if candidates:
+            place = divmod(rng.choice(candidates), MACROS)
+            choices.append((True, STORE(*place), rng.randrange(15)))
+        t.note("refused")
+        for _ in range(rng.randrange(1, 4)):
+            write, offset, strobe = rng.choice(choices)
+            data = rng.getrandbits(32)
+            if rng.random() < 0.3:
+                write, offset, strobe = True, CTRL, 0xF
+                data = rng.choice((0, COLLECT | PROGRAM, RELOAD | ABORT, 0x10, 0xF))
+            value, err = hub.access(write, offset, data, strobe)
+            if write:
+                t.write(offset, data, err=err, strb=strobe)
+            else:
+                t.read(offset, value, err=err)
+        self.check_registers()
+
+    def registers(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        t.note("registers")
+        self.access(IRQ_EN, rng.getrandbits(12))
+
+        # a period far beyond the test, read back and turned off again
+        period = rng.randrange(1 << 23, 1 << 24)
+        self.access(COLLECT_PERIOD, period)
+        value, err = hub.read(COLLECT_PERIOD)
+        t.read(COLLECT_PERIOD, value, err=err)
+        self.access(COLLECT_PERIOD, 0)
+
+        if not self.corrupted and rng.random() < 0.5:
+            self.access(ERR, 1)
+        self.access(CTRL, ABORT)
+        self.check_registers()
+
+    def pass_through(self):
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        t.note("pass-through")
+        for _ in range(rng.randrange(1, 5)):
+            engine, macro = rng.randrange(cfg.neng), rng.randrange(MACROS)
+            offset = rng.choice((ENG_REPAIR(macro), ENG_ORIGIN(macro), ENG_STATUS))
+            value, err = hub.read(ENGINE_REG(engine, offset))
+            t.read(ENGINE_REG(engine, offset), value, err=err)
+        self.check_registers()
+
+    def run(self, count):
+        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1)
+        steps = {"load": self.load, "reload": self.reload, "window": self.window,
+                 "collect": self.collect, "program": self.program, "serve": self.serve,
+                 "refused": self.refused, "registers": self.registers,
+                 "pass": self.pass_through}
+        self.t.boot()
+        self.load()
+        for _ in range(count - 1):
+            steps[self.rng.choices(self.KINDS, weights)[0]]()
 
 
 # the scan path and the link state, so that the hub has one model; the TCK side's

@@ -57,13 +57,13 @@ def build(t):
 
     # the header body fails its program step once
     t.fuse_program_error(8, 1)
-    hub.fuse.program_errors.append([8, 1])
+    hub.fuse.set_program_error(8, 1)
     result = program(t, hub, {(0, 0): 0x0000_0081})
     assert result.voided == [8] and result.records[0][0] == 10
 
     # a pre-read error passes over a pair, and a written pair after the list end too
     t.fuse_read_error(12, 1)
-    hub.fuse.read_errors.append([12, 1])
+    hub.fuse.set_read_error(12, 1)
     t.fuse_word(15, 0x0000_0004)
     hub.fuse.words[15] = 0x0000_0004
     result = program(t, hub, {(7, 23): 0x8FFF_0000})

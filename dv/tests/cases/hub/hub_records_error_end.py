@@ -14,7 +14,7 @@ def check(t, hub):
 def read_errors(t, hub, errors):
     for address, count in errors:
         t.fuse_read_error(address, count)
-        hub.fuse.read_errors.append([address, count])
+        hub.fuse.set_read_error(address, count)
 
 
 def command(t, hub, bit, done):
@@ -67,8 +67,8 @@ def build(t):
     t.wait_ready(2_000)
     check(t, hub)
     t.engine_reset(1, 4)
-    t.engines_loaded(1, 2_000)
+    t.wait_loaded(1, 2_000)
     for macro, (data, err) in enumerate(hub.engine_load(0)):
-        t.engine_got(0, macro, data, err)
+        t.eng_got(0, macro, data, err)
     for address, word in enumerate(hub.fuse.words):
         t.fuse_check(address, word)
