@@ -800,6 +800,47 @@ def test_power_pulse_with_tck_stopped():
     assert hub.read(hm.LINK) == (0b00010, False) and hub.event == hm.EV_LINK_LOST
 
 
+def test_error_counts_replace():
+    fuse = FuseArray(SMALL)
+    fuse.set_read_error(3, 2)
+    fuse.set_read_error(3, 1)
+    fuse.set_program_error(4, 5)
+    fuse.set_program_error(4, 1)
+    assert fuse.read_errors == [[3, 1]] and fuse.program_errors == [[4, 1]]
+
+
+def test_random_images():
+    rng = random.Random(5)
+    for cfg in (SMALL, DEFAULT):
+        for _ in range(50):
+            image = hm.random_image(cfg, rng)
+            assert len(image) == cfg.fuse_words
+            errors = hm.random_read_errors(cfg, rng, image, 3)
+            last = max((a for a, w in enumerate(image) if w), default=-1) // 2
+            if last + 1 < cfg.fuse_words // 2:
+                assert any(a // 2 == last + 1 for a, _ in errors)
+            Hub(cfg, FuseArray(cfg, image))
+
+
+TESTBENCH_COMMANDS = {"note", "rst", "erstset", "erst", "erston", "bgwait", "idle", "ready",
+                      "eload", "outs", "erep", "eorig", "eready", "eerr", "egot", "fclr", "fw",
+                      "fchk", "fnever", "fextra", "frderr", "fpgerr", "fsteps", "fstep",
+                      "flogclr", "par", "wr", "wrs", "rd", "poll"}
+
+
+def test_traffic_builds():
+    import cmb_hub_stim as st
+    for cfg_name in ("small", "default"):
+        for faults in (False, True):
+            for seed in range(3):
+                t = st.Test("traffic", cfg_name)
+                traffic = hm.Traffic(t, random.Random(seed), faults=faults)
+                traffic.run(30)
+                assert len(t.lines) > 300 and traffic.hub.ready
+                commands = {line.split()[0] for line in t.lines}
+                assert commands <= TESTBENCH_COMMANDS, commands - TESTBENCH_COMMANDS
+
+
 def test_cli():
     assert hm.main(["--cfg", "small", "--record", "1", "4", "0x8380_0000"]) == 0
 

@@ -46,6 +46,7 @@ def build(t):
     access(t, hub, hm.EVENT, hm.EVENT_MASK)
     t.fuse_log_clear()
     t.write(hm.CTRL, hm.PROGRAM)
+    t.wait_output("pg_req", 1, 2_000)
     t.write(hm.CTRL, hm.ABORT)
     t.poll(hm.EVENT, hm.EV_PROG_DONE, hm.EV_PROG_DONE, 20_000)
     result = hub.program(abort_after=1)
@@ -60,8 +61,8 @@ def build(t):
     t.fuse_log_clear()
     t.write(hm.CTRL, hm.PROGRAM)
     for _ in range(3):
-        t.wait_out("fuse_pg_req", 1, 2_000)
-        t.wait_out("fuse_pg_req", 0, 2_000)
+        t.wait_output("pg_req", 1, 2_000)
+        t.wait_output("pg_req", 0, 2_000)
     t.write(hm.CTRL, hm.ABORT)
     t.poll(hm.EVENT, hm.EV_PROG_DONE, hm.EV_PROG_DONE, 20_000)
     result = hub.program(abort_after=1)
