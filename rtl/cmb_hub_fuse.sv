@@ -124,6 +124,7 @@ module cmb_hub_fuse
   logic [31:0] body;
   op_e op_q;
   logic retry_q;
+  logic written_q;
   logic abort_q;
   logic pass_q;
   logic [31:0] ack_data_q;
@@ -181,7 +182,7 @@ module cmb_hub_fuse
     launch    = 1'b0;
     launch_op = OP_PRE_HDR;
     if (state_q == ST_PAIR) begin
-      launch = !abort_q && !pair_full;
+      launch = !pair_full;
     end else if (state_q == ST_CHECK) begin
       launch = 1'b1;
       unique case (op_q)
@@ -218,6 +219,7 @@ module cmb_hub_fuse
       fuse_next_q  <= '0;
       op_q         <= OP_PRE_HDR;
       retry_q      <= 1'b0;
+      written_q    <= 1'b0;
       abort_q      <= 1'b0;
       pass_q       <= 1'b0;
       repair_q     <= '0;
@@ -249,6 +251,7 @@ module cmb_hub_fuse
             cmd_q        <= CMD_PROGRAM;
             abort_q      <= 1'b0;
             retry_q      <= 1'b0;
+            written_q    <= 1'b0;
             walk_idx_q   <= '0;
             walk_eng_q   <= '0;
             walk_macro_q <= '0;
@@ -284,9 +287,10 @@ module cmb_hub_fuse
           load_err_q  <= (err_cnt_q != '0);
         end
 
-        // walk to the next dirty word in store order
+        // walk to the next dirty word in store order; an abort before the first record
+        // waits for its end
         ST_FIND: begin
-          if (32'(walk_idx_q) == NWORD) begin
+          if (32'(walk_idx_q) == NWORD || (abort_q && written_q)) begin
             state_q <= ST_END;
           end else if (dirty_i[walk_idx_q[WORD_IDX_W-1:0]]) begin
             state_q <= ST_WORD;
@@ -320,9 +324,7 @@ module cmb_hub_fuse
         end
 
         ST_PAIR: begin
-          if (abort_q) begin
-            state_q <= ST_END;
-          end else if (pair_full) begin
+          if (pair_full) begin
             fuse_full_q <= 1'b1;
             state_q     <= ST_END;
           end else begin
@@ -363,6 +365,7 @@ module cmb_hub_fuse
           if (store_rsp_i.valid) begin
             fuse_next_q <= fuse_next_q + FUSE_NEXT_W'(2);
             retry_q     <= 1'b0;
+            written_q   <= 1'b1;
             walk_idx_q  <= walk_idx_q + 1'b1;
             if (32'(walk_macro_q) == MACROS - 1) begin
               walk_macro_q <= '0;
@@ -529,7 +532,8 @@ module cmb_hub_fuse
           end
         end
         ST_FIND: begin
-          if (32'(walk_idx_q) != NWORD && dirty_i[walk_idx_q[WORD_IDX_W-1:0]]) begin
+          if (32'(walk_idx_q) != NWORD && !(abort_q && written_q) &&
+              dirty_i[walk_idx_q[WORD_IDX_W-1:0]]) begin
             st_req_q       <= '0;
             st_req_q.valid <= 1'b1;
             st_req_q.addr  <= STORE_ADDR_W'(walk_idx_q);

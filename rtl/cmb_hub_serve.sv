@@ -104,7 +104,7 @@ module cmb_hub_serve
       issue.cut   = 1'b0;
       issue_macro = fuse_addr_i[pick];
     end
-    issue.cut = issue.cut || !eng_rst_ni[issue.eng];
+    issue.cut = issue.cut || !eng_rst_ni[issue.eng] || !ready_i;
   end
 
   always_comb begin
@@ -135,18 +135,18 @@ module cmb_hub_serve
       access_q       <= issue;
       access_q.valid <= issue.valid && store_gnt_i;
       read_q         <= access_q;
-      read_q.cut     <= access_q.cut || !eng_rst_ni[access_q.eng];
+      read_q.cut     <= access_q.cut || !eng_rst_ni[access_q.eng] || !ready_i;
       local_ack_q    <= bad_addr;
     end
   end
 
   // answers
-  assign answer = read_q.valid && !read_q.cut;
+  assign answer = read_q.valid && !read_q.cut && ready_i;
 
   always_comb begin
     for (int unsigned e = 0; e < NENG; e++) begin
       answer_eng[e]  = answer && (32'(read_q.eng) == e);
-      fuse_ack_o[e]  = answer_eng[e] || local_ack_q[e];
+      fuse_ack_o[e]  = answer_eng[e] || (local_ack_q[e] && ready_i);
       fuse_err_o[e]  = local_ack_q[e] || store_rsp_i.perr;
       fuse_data_o[e] = (local_ack_q[e] || store_rsp_i.perr) ? '0 : store_rsp_i.rdata;
     end
@@ -189,7 +189,7 @@ module cmb_hub_serve
 
   for (genvar e = 0; e < NENG; e++) begin : g_eng
     // answers only a request, once, and never across a reset of its engine
-    assert property (fuse_ack_o[e] |-> fuse_req_i[e]);
+    assert property (fuse_ack_o[e] |-> fuse_req_i[e] && ready_i);
     assert property (fuse_ack_o[e] |-> taken_q[e] && !cut_q[e]);
     assert property (fuse_ack_o[e] |=> !fuse_ack_o[e]);
     assert property (fuse_ack_o[e] && fuse_err_o[e] |-> fuse_data_o[e] == '0);

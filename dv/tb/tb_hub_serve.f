@@ -1,0 +1,5 @@
+../../rtl/cmb_hub_pkg.sv
+../../rtl/cmb_hub_ram.sv
+../../rtl/cmb_hub_store.sv
+../../rtl/cmb_hub_serve.sv
+tb_hub_serve.sv
