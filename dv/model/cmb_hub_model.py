@@ -2,7 +2,6 @@ import argparse
 import sys
 from dataclasses import dataclass, field
 
-
 import cmb_hub_scan
 
 
@@ -466,16 +465,13 @@ class Hub:
         self.fuse = fuse if fuse is not None else FuseArray(self.cfg)
         self.engines = engines if engines is not None else [Engine() for _ in range(self.cfg.neng)]
         self.links = 0
+        self.last = None
         self.power_on()
 
     # resets and load
     def power_on(self):
         """rst_ni low, then released: every register at reset, then the load."""
         cfg = self.cfg
-        self.store = [0] * cfg.nword
-        self.parity = [0] * cfg.nword
-        self.dirty = [False] * cfg.nword
-        self.held = [False] * cfg.nword
         self.unrep = [0] * cfg.neng
         self.collect_mask = ones(cfg.neng)
         self.collect_period = 0
