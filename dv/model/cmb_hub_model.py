@@ -906,7 +906,7 @@ class Traffic:
     them is in the store, because the specification leaves those outcomes open."""
 
     KINDS = ("load", "reload", "window", "collect", "program", "serve", "refused",
-             "registers", "pass")
+             "registers", "pass", "periodic")
 
     def __init__(self, t, rng, faults=False):
         self.t = t
@@ -1166,13 +1166,41 @@ class Traffic:
             t.read(ENGINE_REG(engine, offset), value, err=err)
         self.check_registers()
 
+    def periodic(self):
+        """Periodic collects until the period is turned off. A second collect finds
+        nothing new, so the count of collects does not change the outcome."""
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        t.note("periodic collect")
+        for _ in range(rng.randrange(0, 6)):
+            engine, macro = rng.randrange(cfg.neng), rng.randrange(MACROS)
+            if hub.index(engine, macro) in self.corrupted:
+                continue
+            word = random_word(rng)
+            hub.engines[engine].repair[macro] = word
+            t.eng_repair(engine, macro, word)
+        t.write(EVENT, EVENT_MASK)
+        hub.write(EVENT, EVENT_MASK)
+        self.access(COLLECT_PERIOD, rng.randrange(20, 400))
+        t.poll(EVENT, EV_COLLECT_DONE, EV_COLLECT_DONE, 20_000)
+        self.access(COLLECT_PERIOD, 0)
+        t.poll(STATUS, ST_BUSY, 0, 20_000)
+        t.idle(20)
+        t.poll(STATUS, ST_BUSY, 0, 20_000)
+        hub.collect(periodic=True)
+        self.check_registers(store_sample=8)
+
     def run(self, count):
-        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1)
+        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1, 1)
         steps = {"load": self.load, "reload": self.reload, "window": self.window,
                  "collect": self.collect, "program": self.program, "serve": self.serve,
                  "refused": self.refused, "registers": self.registers,
-                 "pass": self.pass_through}
-        self.t.boot()
+                 "pass": self.pass_through, "periodic": self.periodic}
+        t, rng = self.t, self.rng
+        low = rng.randrange(1, 5)
+        t.fuse_latency(low, low + rng.randrange(4), rng.randrange(1, 5), 6)
+        for engine in range(self.cfg.neng):
+            t.eng_waits(engine, rng.randrange(0, 4))
+        t.boot()
         self.load()
         for _ in range(count - 1):
             steps[self.rng.choices(self.KINDS, weights)[0]]()

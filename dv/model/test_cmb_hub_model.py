@@ -825,7 +825,7 @@ def test_random_images():
 TESTBENCH_COMMANDS = {"note", "rst", "erstset", "erst", "erston", "bgwait", "idle", "ready",
                       "eload", "outs", "erep", "eorig", "eready", "eerr", "egot", "fclr", "fw",
                       "fchk", "fnever", "fextra", "frderr", "fpgerr", "fsteps", "fstep",
-                      "flogclr", "par", "wr", "wrs", "rd", "poll"}
+                      "flogclr", "par", "wr", "wrs", "rd", "poll", "flat", "ews"}
 
 
 def test_traffic_builds():
