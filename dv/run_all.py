@@ -58,6 +58,13 @@ def suites(args):
         ("lbist jtag", [sys.executable, "dv/run_lbist_jtag.py", "--verilator", vl, "--build",
                         f"{build}/lbist_jtag", "--jobs", jobs, "--build-timeout", "1800"]),
         ("lbist model", [sys.executable, "dv/model/test_cmb_lbist_model.py"]),
+        ("hub sim", [sys.executable, "dv/run_hub_tests.py", "--sim", "sim", "--sim-cmd",
+                     sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
+                     f"{build}/hub_sim", "--jobs", jobs]),
+        ("hub verilator", [sys.executable, "dv/run_hub_tests.py", "--sim", "verilator",
+                           "--verilator", vl, "--build", f"{build}/hub_vl", "--jobs", jobs]),
+        ("hub model", [sys.executable, "dv/model/test_cmb_hub_model.py"]),
+        ("hub scan model", [sys.executable, "dv/model/test_cmb_hub_scan.py"]),
     ]
 
 

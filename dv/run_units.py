@@ -29,6 +29,7 @@ UNITS = [
      [[], ["LBIST_SMALL"], ["LBIST_MIXED"]], [1]),
     ("hub_fuse", "dv/tb/tb_hub_fuse.f", "tb", r"tb_hub_fuse: PASS", [[], ["HUB_SMALL"]], [1, 2]),
     ("hub_serve", "dv/tb/tb_hub_serve.f", "tb", r"tb_hub_serve: PASS", [[], ["HUB_SMALL"]], [1, 2]),
+    ("hub_apb", "dv/tb/tb_hub_apb.f", "tb_hub_apb", r"tb_hub_apb: \d+ checks PASS", [[]], [1, 2]),
 ]
 
 FAIL = re.compile(r"\bFAIL(ED)?\b|%Error|\bError\b|[Aa]ssertion failed")

@@ -166,17 +166,17 @@ module cmb_hub_apb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pass_rsp_o.done || collect_rsp_o.done |-> state_q != BUS_IDLE);
 
-  // a waiting requester keeps its request until its done
+  // a waiting requester keeps its request until its done, in whose cycle it shows its next one
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pass_req_i.valid && !pass_rsp_o.done |=>
-                   pass_req_i.valid && $stable(
+                   pass_rsp_o.done || (pass_req_i.valid && $stable(
       pass_req_i
-  ));
+  )));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    collect_req_i.valid && !collect_rsp_o.done |=>
-                   collect_req_i.valid && $stable(
+                   collect_rsp_o.done || (collect_req_i.valid && $stable(
       collect_req_i
-  ));
+  )));
   // verilator lint_on SYNCASYNCNET
 `endif
 

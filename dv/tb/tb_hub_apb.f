@@ -1,0 +1,3 @@
+../../rtl/cmb_hub_pkg.sv
+../../rtl/cmb_hub_apb.sv
+tb_hub_apb.sv
