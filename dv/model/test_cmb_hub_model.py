@@ -569,6 +569,23 @@ def test_restore_of_unchanged_image():
     assert result.records == [(128, 5, 7, 0x8000_0042)] and not result.full
 
 
+def test_reload_clears_held_before_engines_reload():
+    # a load clears HELD, so an engine that dropped a word keeps its zero and the
+    # next collect takes it unless the engine is reset after the RELOAD
+    cfg = SMALL
+    hub = hub_with(cfg, hm.image_of(cfg, [Record(1, 3, 0x8123_0000)]))
+    hub.engine_load(1)
+    hub.corrupt(1, 3, data_flip=1)
+    hub.engine_load(1)
+    assert hub.engines[1].repair[3] == 0 and hub.held[27]
+    hub.reload()
+    assert not hub.held[27] and hub.store[27] == 0x8123_0000
+    assert hub.collect().written == [(1, 3, 0)] and hub.dirty[27]
+    hub.reload()
+    hub.engine_load(1)
+    assert hub.collect().written == [] and not any(hub.dirty)
+
+
 def test_window_dirty_rule():
     hub = Hub(SMALL)
     hub.window_write(0, 0, 0)
