@@ -16,8 +16,9 @@ def check(t, hub):
         t.fuse_check(address, word)
 
 
-def cut_program(t, cfg, image, cut, unblown=None):
-    """PROGRAM of one record cut by rst_ni after cut program steps."""
+def cut_program(t, cfg, image, cut, unblown=None, delay=0):
+    """PROGRAM of one record cut by rst_ni after cut program steps, delay cycles
+    after the last one's acknowledge."""
     hub = hm.Hub(cfg, hm.FuseArray(cfg, image))
     t.fuse_clear()
     for address, word in enumerate(image):
@@ -31,7 +32,7 @@ def cut_program(t, cfg, image, cut, unblown=None):
 
     t.write(hm.STORE(1, 7), BLIND)
     hub.window_write(1, 7, BLIND)
-    t.reset_on_program(cut, 0, 5_000)
+    t.reset_on_program(cut, delay, 5_000)
     t.write(hm.CTRL, hm.PROGRAM)
     t.bg_wait()
     t.wait_ready(2_000)
@@ -40,7 +41,7 @@ def cut_program(t, cfg, image, cut, unblown=None):
     hub.program()
     hub.fuse.freeze_after = None
     hub.power_on()
-    t.note(f"cut after {cut} program steps")
+    t.note(f"cut after {cut} program steps and {delay} cycles")
     check(t, hub)
     return hub
 
@@ -55,6 +56,11 @@ def build(t):
         hub = cut_program(t, cfg, image, cut)
         expected = BLIND if cut == 3 else 0x4000_0000
         assert hub.store[hm.MACROS + 7] == expected
+
+    # the next program request is in flight and withdrawn
+    for cut in (1, 2):
+        hub = cut_program(t, cfg, image, cut, delay=2)
+        assert hub.store[hm.MACROS + 7] == 0x4000_0000
 
     # a record that fails its read-back, is voided and written again
     for cut in range(1, 7):
