@@ -1,0 +1,303 @@
+Hub verification
+================
+
+The top-level tests check ``cmb_hub_top`` in its default and small
+configurations against the specification "Test-access and repair-data hub:
+interface". The hub is surrounded by models of what sits around it in a
+chiplet: TAPs behind the link ports, memory BIST engines on the engine bus and
+the fuse ports, a fuse array, and APB and TAP drivers. Every expected value
+comes from a transaction-level reference model written from the
+specification alone. A test case is a short Python file. It builds the
+stimulus with the model, which fills in the expected result of every read,
+and the testbench executes the stimulus and compares as it goes.
+
+Reference model
+---------------
+
+``dv/model/cmb_hub_model.py`` and ``dv/model/cmb_hub_scan.py`` use the Python
+standard library only.
+
+``cmb_hub_model.py`` holds the two configurations, the register map and the
+record format. It classifies fuse pairs, loads an image into the store,
+follows PROGRAM record by record with every fuse read and program that it
+makes, runs a collect over engine models with their ``STATUS``, ``REPAIRm``
+and ``ORIGINm`` words, answers fuse requests and applies the register rules,
+refusals included. It keeps DIRTY, HELD and ``UNREP`` per word and the
+events, ``irq_o`` and ``hub_err_o``. The CRC of a record is computed both bit
+by bit and by a byte table, from the polynomial and initial value of the
+section "Fuse records", and the self-checks compare the two. The model also
+draws random images with pairs of every class and cut records, and
+``Traffic`` drives random transactions of every kind through a case with the
+expected value of each.
+
+``cmb_hub_scan.py`` follows the host TAP, the HUBNET register, the pending
+and effective links and every port TAP TCK cycle by TCK cycle. A cycle starts
+at a falling edge, where the host drives TMS and TDI, and ends at the rising
+edge that samples them. A bit that the specification leaves open is unknown
+in the model and masked in the expected TDO.
+
+``python3 dv/model/test_cmb_hub_model.py`` and ``python3
+dv/model/test_cmb_hub_scan.py`` run the self-checks, among them a power-good
+pulse with TCK stopped, a refusal at the second edge and a flag set in the
+cycle of its capture.
+
+Testbench and models
+--------------------
+
+``dv/tb/tb_hub_top.sv`` holds one hub, the small one under ``HUB_SMALL``. It
+reads the stimulus named by ``+stim=``, stops a hung test with a cycle
+watchdog (``+max_cycles=``) and ends with ``TEST <name> PASS`` or ``TEST
+<name> FAIL: <reason>``. Beside the stimulus checks it fails on any unknown
+output once both resets have been low, on ``pready_o`` or a fuse request
+while ``rst_ni`` is low, on a fuse read and program request together, on a
+fuse acknowledge without a request taken, on an error answer with data other
+than zero and on an engine bus transfer that breaks the APB protocol or waits
+on an engine in reset. ``dv/tb/tb_hub_post.sv`` replaces engine 0's model
+with ``cmb_top`` and its own TAP on port 0.
+
+.. table::
+
+   ================================= ============================================================
+   model                             behaviour
+   ================================= ============================================================
+   ``cmb_hub_tap_model``             a TAP of any IR length and IDCODE behind one link port, with
+                                     its own power good, that fails when it leaves Run-Test/Idle
+                                     while the hub must hold it parked and counts its resets
+   ``cmb_hub_eng_model``             the memory BIST's APB slave as the collector reads it, with
+                                     wait states, ``PSLVERR`` on chosen offsets and ``pready_o`` low
+                                     in reset, and a fuse-port requester that loads the 24 macros
+                                     as the memory BIST does and records each answer and its
+                                     latency
+   ``cmb_hub_fuse_array``            program by OR, with bits that never blow, extra bits that
+                                     blow, read and program errors by word and count, random
+                                     latencies, and an image frozen after a set number of program
+                                     steps
+   ================================= ============================================================
+
+Tests
+-----
+
+The cases live in ``dv/tests/cases/hub``, one file a case, grouped by the
+first word after ``hub_``. A case runs on the default configuration unless it
+names the small one.
+
+.. table::
+
+   ===== ======================= ==================================== ==============================================
+   group name                    case                                 what it checks
+   ===== ======================= ==================================== ==============================================
+   1     power-on load           ``hub_load_full_array``              a full array answered in 4 cycles, every
+                                                                      engine requesting at once
+                                 ``hub_load_small_engines_early``     small, engines that request before the load
+                                                                      and long after it
+   2     JTAG
+   3     hierarchy
+   4     records                 ``hub_records_classes``              small, every pair class, each reason for a
+                                                                      bad pair, read errors on each word of a pair
+                                 ``hub_records_cut``                  small, a record cut after each program step,
+                                                                      one whose repair word has the CRC of zero
+                                 ``hub_records_error_end``            small, read errors on the pair after the last
+                                                                      record in one load and not the next
+                                 ``hub_records_random``               random images with read errors, loaded twice
+   5     PROGRAM                 ``hub_program_dirty_random``         random DIRTY sets from field repairs and
+                                                                      window writes, then a reload
+                                 ``hub_program_failures``             a bit that never blows, program and read
+                                                                      errors, an extra bit, pass-over, VOID and
+                                                                      retry, a second failure
+                                 ``hub_program_full``                 small, an array that fills, also on a retry,
+                                                                      and commands with nothing to do
+                                 ``hub_program_abort``                ABORT idle, during a record and during its
+                                                                      second attempt
+                                 ``hub_program_restore_image``        a restored image and one field repair
+                                                                      append one record
+   6     COLLECT                 ``hub_collect_field_repairs``        field repairs, PENDING, UNREPAIRABLE, an
+                                                                      unchanged word, an engine not ready
+                                 ``hub_collect_full_eight``           every macro of eight engines written
+                                 ``hub_collect_parity_held``          a parity error served with ``fuse_err``,
+                                                                      the held word left alone, PROGRAM, RELOAD
+                                 ``hub_collect_pslverr``              ``PSLVERR`` on a macro read and on ``STATUS``
+                                 ``hub_collect_engine_reset``         an engine reset during a macro read and
+                                                                      during ``STATUS``
+                                 ``hub_collect_restore_periodic``     a window restore beside periodic collects
+   7     pass-through            ``hub_pass_beside_collect``          pass-through with the bus free and beside a
+                                                                      collect of every engine
+                                 ``hub_pass_engine_reset``            an engine held in reset and one reset during
+                                                                      its transfer
+   8     registers               ``hub_regs_events_irq``              field widths, events, ``irq_o``, ``hub_err_o``
+                                                                      and ``ERR``, a window write over a parity
+                                                                      error
+                                 ``hub_regs_refusals``                every refusal rule, during a collect, a
+                                                                      RELOAD and the load after ``rst_ni``
+                                 ``hub_regs_restore_one_repair``      an unchanged image written back with one
+                                                                      field repair
+   9     resets                  ``hub_reset_rst_mid_traffic``        ``rst_ni`` during a collect and an APB
+                                                                      transfer, accesses in the first cycle after
+                                 ``hub_reset_trst_mid_traffic``       ``trst_ni`` during a collect and a scan
+                                 ``hub_reset_engine_mid_traffic``     engine resets with answers in flight and
+                                                                      during a pass-through
+                                 ``hub_reset_during_program``         ``rst_ni`` after each program step, then the
+                                                                      load and a PROGRAM over the cut pair
+   10    random                  ``hub_random_traffic_default``,      random transactions of every kind against the
+                                 ``hub_random_traffic_small``         model on fixed seeds
+                                 ``hub_random_faults_default``,       the same with fuse faults and store parity
+                                 ``hub_random_faults_small``          errors
+   11    system
+   12    memory BIST POST        ``hub_post_mbist_seven_engines``     the memory BIST's POST fed by the hub beside
+                                                                      seven engine models, then a collect over it
+   13    OpenOCD
+   14    outputs after reset     ``hub_xcheck_outputs_known``         every output known in every cycle under
+                                                                      traffic of every kind
+                                 ``hub_xcheck_random_start``          every register at its reset value after a
+                                                                      start from random flop values
+   ===== ======================= ==================================== ==============================================
+
+Groups 2, 3, 11 and 13 have no committed case yet. Group 2 must cover the
+scan path and IR and DR lengths, every link rule of the section "Link rules",
+the HUBNET register with both SIBs, the status and access segments, and the
+TCK flags. Group 3 places a child hub behind a port of the root hub. Group 11
+connects a root hub, a child hub, ``cmb_top_small`` and the logic BIST at its
+small configuration, reads the IDCODEs through two levels, reads a memory
+BIST register through its access segment, and collects, programs and serves
+back a field repair across an engine reset. Group 13 links a port through the
+hub from OpenOCD over ``remote_bitbang`` and reads its IDCODE.
+
+Budgets
+-------
+
+The testbench measures the following from the ports and prints each as a
+``MEASURE <name> <value> <limit>`` line. A figure over its limit fails its
+case.
+
+.. table::
+
+   ============================= ============================================ ================================ ============
+   budget                        target                                       case                             make target
+   ============================= ============================================ ================================ ============
+   ``load_ready``                ``repair_ready_o`` within 1,500 cycles of    ``hub_load_full_array``          ``make test``
+                                 the release of ``rst_ni``
+   ``fuse_answer_worst``         every request acknowledged within 12 cycles  ``hub_load_full_array``          ``make test``
+                                 of its first cycle with ``repair_ready_o``
+                                 high, every engine requesting
+   ``collect_eight_engines``     eight ready engines with one wait state      ``hub_collect_full_eight``       ``make test``
+                                 within 2,000 cycles
+   ``pass_free_engine7``         ``pready_o`` at most 2 cycles after the      ``hub_pass_beside_collect``      ``make test``
+                                 engine's own transfer
+   ``pass_beside_collect``       at most one collector transfer plus 2        ``hub_pass_beside_collect``      ``make test``
+                                 cycles after the engine's own transfer
+   ``post_with_seven_engines``   the memory BIST's POST within 56,000         ``hub_post_mbist_seven_engines`` ``make test``
+                                 cycles
+   ``fuse_answer_worst_post``    12 cycles, as above, during that POST        ``hub_post_mbist_seven_engines`` ``make test``
+   clock                         480 MHz at the slow corner                   synthesis                        ``make synth``
+   ============================= ============================================ ================================ ============
+
+The store window bound (a write answered within 24 cycles) and the scan path
+lengths are not measured by a committed case.
+
+Cover points
+------------
+
+Each of the following must be seen in a passing suite.
+
+.. table::
+
+   ========================== ============================================================ ===================================
+   cover point                rule                                                         case
+   ========================== ============================================================ ===================================
+   ``link_rti``               pending links take effect at a falling edge of TCK in        group 2
+                              Run-Test/Idle
+   ``link_refused``           a pending port with power good low is refused                group 2
+   ``link_lost_running``      power good of a linked port low for less than one TCK        group 2
+                              period, TCK running
+   ``link_lost_stopped``      power good of a linked port pulsed low with TCK stopped      group 2
+   ``link_meet_fall``         a link update and a power-good fall in one TCK cycle         group 2
+   ``link_tlr_tms``           Test-Logic-Reset reached by TMS parks every port             group 2
+   ``link_trst_scan``         TRST during a scan through linked ports                      group 2
+   ``flag_capture_edge``      a TCK flag set in the cycle of its capture is kept           group 2
+   ``child_link``             a port of a child hub linked through the root                group 3
+   ``load_class``             a blank, a void, a valid and a bad pair in one load          ``hub_records_classes``
+   ``load_bad_reason``        a bad pair for each reason: marker, reserved bits, CRC,      ``hub_records_classes``
+                              engine, macro, read error
+   ``load_replace``           a later record of one macro replaces an earlier one          ``hub_records_classes``
+   ``load_blank_err``         a pair that reads blank in one load and with an error in     ``hub_records_error_end``
+                              the next
+   ``record_cut``             a record cut after each program step                         ``hub_records_cut``,
+                                                                                           ``hub_reset_during_program``
+   ``serve_wait``             a fuse request waiting for ``repair_ready_o``                ``hub_load_small_engines_early``
+   ``prog_pass_over``         PROGRAM passes over a pair that is not blank                 ``hub_program_failures``
+   ``prog_void_retry``        a record voided and written again                            ``hub_program_failures``
+   ``prog_fail``              a record failing twice                                       ``hub_program_failures``
+   ``prog_pg_err``            a program step answered with ``fuse_pg_err_i``               ``hub_program_failures``
+   ``fuse_full``              PROGRAM ends with FUSE_FULL                                  ``hub_program_full``
+   ``prog_abort``             ABORT during a record and during its second attempt          ``hub_program_abort``
+   ``cmd_empty``              a PROGRAM with no DIRTY word and a COLLECT with an empty     ``hub_program_full``
+                              mask
+   ``serve_parity``           a fuse answer with ``fuse_err`` for a parity error           ``hub_collect_parity_held``
+   ``serve_drop``             a fuse answer dropped for an engine reset                    ``hub_reset_engine_mid_traffic``
+   ``serve_macro_range``      a fuse request for macro 24 or more                          none yet
+   ``serve_collect_meet``     a collect write and a fuse request on one store word         none yet
+   ``collect_skip_ready``     a collect skip for MEM_READY clear                           ``hub_collect_field_repairs``
+   ``collect_skip_pending``   a collect skip for PENDING                                   ``hub_collect_field_repairs``
+   ``collect_skip_held``      a collect skip for HELD                                      ``hub_collect_parity_held``,
+                                                                                           ``hub_collect_restore_periodic``
+   ``collect_err``            a collect cut by ``PSLVERR`` and by an engine reset          ``hub_collect_pslverr``,
+                                                                                           ``hub_collect_engine_reset``
+   ``collect_periodic_wait``  a periodic collect falling due while a command runs          none yet
+   ``collect_abort``          ABORT during a collect                                       none yet
+   ``pass_turn``              a pass-through and a collector transfer waiting together     ``hub_pass_beside_collect``
+   ``pass_reset``             a pass-through to an engine in reset and one cut by it       ``hub_pass_engine_reset``
+   ``window_clean``           a window write that leaves DIRTY clear                       ``hub_regs_restore_one_repair``
+   ``window_parity``          a window read and a window write of a word with a parity     ``hub_regs_events_irq``
+                              error
+   ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals``, group 2
+   ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none yet
+   ``event_clear_raise``      an event raised in the cycle of the write that clears it     none yet
+   ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    ``hub_reset_rst_mid_traffic``,
+                              a pass-through, ``trst_ni`` during a bridge access           ``hub_reset_during_program``,
+                                                                                           ``hub_reset_trst_mid_traffic``
+   ``first_access``           an access in the first cycle after each reset                ``hub_reset_rst_mid_traffic``,
+                                                                                           ``hub_reset_engine_mid_traffic``,
+                                                                                           ``hub_reset_trst_mid_traffic``
+   ========================== ============================================================ ===================================
+
+A point that names a group waits for that group's cases, and one marked none
+yet has no case that aims at it. No cover property records these points yet,
+so a passing suite does not show them.
+
+Review cases
+------------
+
+The design review of the hub raised five cases, each covered by the cases
+named here.
+
+.. table::
+
+   ====== ================================================================ ==================================
+   row    case                                                             test
+   ====== ================================================================ ==================================
+   HR-01  power good of a linked port low for less than a TCK period and   group 2 (the model's self-check
+          while TCK is stopped                                             ``power_good_pulse`` only)
+   HR-02  read errors on the pair after the last record in one load and    ``hub_records_error_end``
+          not the next, then two PROGRAMs of one macro
+   HR-03  record images cut at each program step, one with a repair word   ``hub_records_cut``,
+          of 32'h8380_0000 whose CRC equals that of zero                   ``hub_reset_during_program``
+   HR-04  a parity error in the store, an engine reset and a collect, then ``hub_collect_parity_held``,
+          PROGRAM, and a window restore during periodic collects           ``hub_collect_restore_periodic``
+   HR-05  a restore of an unchanged image plus one field repair, then      ``hub_regs_restore_one_repair``,
+          PROGRAM appends one record                                       ``hub_program_restore_image``
+   ====== ================================================================ ==================================
+
+Running
+-------
+
+The runner generates the stimulus of every case and runs the cases in
+parallel::
+
+   python3 dv/run_hub_tests.py --sim verilator
+   python3 dv/run_hub_tests.py --sim sim --sim-cmd "CMD" --sim-random "OPTIONS"
+
+``CMD`` and ``OPTIONS`` are the simulator's command template and its random
+start options, taken from the make variables of the tool folder. Cases are
+named on the command line to run a subset, and the runner closes with ``N
+passed, M failed``. ``make test`` runs the hub's cases under both simulators
+(suites ``hub sim`` and ``hub verilator``) and the two model self-checks
+(``hub model`` and ``hub scan model``) beside the other blocks' suites.
