@@ -403,11 +403,12 @@ module cmb_hub_collect
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_req_o.valid |-> 32'(store_req_o.addr) < NWORD);
 
-  // one read at a time, to an engine of the mask, held until done
+  // one read at a time, to an engine of the mask, held until done, in whose cycle the next
+  // one shows
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ebus_req_o.valid && !go |-> 32'(ebus_req_o.eng) < NENG && mask_q[ebus_req_o.eng[ENG_W-1:0]]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ebus_req_o.valid && !ebus_rsp_i.done |=> $stable(
+                   ebus_req_o.valid && !ebus_rsp_i.done |=> ebus_rsp_i.done || $stable(
       ebus_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) ebus_rsp_i.done |-> phase_q inside {C_STATUS, C_REPAIR, C_ORIGIN});
