@@ -61,7 +61,9 @@ module cmb_lbist_access
       .capture_dr_o(capture_dr),
       .shift_dr_o  (shift_dr),
       .update_dr_o (update_dr),
-      .ijtag_tdo_i (ijtag_tdo)
+      .ijtag_tdo_i (ijtag_tdo),
+      .rti_o       (),
+      .tlr_reg_o   ()
   );
 
   // status snapshot

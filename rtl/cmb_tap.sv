@@ -15,7 +15,10 @@ module cmb_tap #(
     output logic capture_dr_o,
     output logic shift_dr_o,
     output logic update_dr_o,
-    input  logic ijtag_tdo_i
+    input  logic ijtag_tdo_i,
+    // host state for a link network
+    output logic rti_o,
+    output logic tlr_reg_o
 );
 
   localparam int unsigned IR_W = 4;
@@ -71,6 +74,14 @@ module cmb_tap #(
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) state_q <= TEST_LOGIC_RESET;
     else state_q <= state_d;
+  end
+
+  // test-logic-reset from a flop of its own, so that it can drive resets without a glitch
+  logic tlr_reg_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) tlr_reg_q <= 1'b1;
+    else tlr_reg_q <= (state_d == TEST_LOGIC_RESET);
   end
 
   // instruction register
@@ -145,6 +156,8 @@ module cmb_tap #(
   assign capture_dr_o = (state_q == CAPTURE_DR);
   assign shift_dr_o = (state_q == SHIFT_DR);
   assign update_dr_o = (state_q == UPDATE_DR);
+  assign rti_o = (state_q == RUN_TEST_IDLE);
+  assign tlr_reg_o = tlr_reg_q;
 
 `ifndef SYNTHESIS
   // disable iff reads the reset as a synchronous input
@@ -155,6 +168,7 @@ module cmb_tap #(
                    tms_i [* 5] |=> state_q == TEST_LOGIC_RESET);
   assert property (@(posedge tck_i) disable iff (!trst_ni)
                    tdo_oe_q |-> state_q == SHIFT_IR || state_q == SHIFT_DR);
+  assert property (@(posedge tck_i) tlr_reg_q == (state_q == TEST_LOGIC_RESET));
   // verilator lint_on SYNCASYNCNET
 `endif
 
