@@ -283,8 +283,8 @@ module cmb_hub_eng_model #(
     end
   end
 
-  function automatic void restart_load();
-    load_state = LOAD_IDLE;
+  function automatic bit loaded();
+    return load_state == LOAD_DONE;
   endfunction
 
   function automatic int unsigned errors();

@@ -389,7 +389,7 @@ module tb_hub_top;
       eng_worst[e] <= u_eng.worst_latency;
       eng_answers[e] <= u_eng.answers;
       eng_loads[e] <= u_eng.loads_done;
-      eng_loaded[e] <= u_eng.load_state == u_eng.LOAD_DONE;
+      eng_loaded[e] <= u_eng.loaded();
       eng_reads[e] <= u_eng.num_reads;
       eng_writes[e] <= u_eng.num_writes;
       eng_slverrs[e] <= u_eng.num_errors;
@@ -543,8 +543,8 @@ module tb_hub_top;
       end else if (eng_psel != '0 && eng_penable === 1'b1) begin
         bus_fail($sformatf("engine bus access phase to %b without a setup phase", eng_psel));
       end
-      if (eng_psel != '0 && eng_penable !== 1'b1 && (eng_psel & ~bus_rst_q) != '0 &&
-          (eng_psel & ~eng_rst_n) != '0) begin
+      // the hub samples eng_rst_ni, so only a reset seen in the cycle before the setup counts
+      if (eng_penable !== 1'b1 && (eng_psel & bus_rst_q & ~eng_rst_n) != '0) begin
         bus_fail($sformatf("engine bus transfer started to engine %b in reset", eng_psel));
       end
       bus_sel_q <= eng_psel;
