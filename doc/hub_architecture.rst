@@ -1,0 +1,282 @@
+Hub architecture
+================
+
+The test-access and repair-data hub has two halves that share only the
+clock-crossing bridge and a few synchronized flags. The access half runs on
+``tck_i``. It holds the host TAP, the HUBNET data register and the link
+network that splices the TAPs behind the link ports into the scan path. The
+repair half runs on ``clk_i``. It holds the repair store and the four units
+that use it: the fuse controller, the fuse server, the collector and the
+register window. The engine bus master carries the collector's reads and the
+service processor's pass-through accesses to the engines' memory BIST
+slaves.
+
+The hub is a block of its own, ``cmb_hub_top``, with its own file list
+(``rtl/cmb_hub_top.f``) and register header (``include/cmb_hub_regs.h``).
+``cmb_hub_top_small`` wraps it in the small configuration (two engines, one
+child hub, 16 fuse words) for proofs and layout trials. It shares with the
+memory BIST the TAP controller, the bridge and the two-flop synchronizer.
+
+::
+
+      host TAP (TCK)                APB4                         fuse array
+           |                         |                               |
+   +-------v--------+  bridge  +-----v------------+  commands  +------v-------+
+   | u_access       |<-------->| u_regs           |----------->| u_fuse       |
+   | cmb_tap, SIBs, |          | registers,       |            | load, append,|
+   | HUBNET, bridge |          | events, window   |            | read-back,   |
+   +---+--------^---+          +--+------------+--+            | VOID, retry  |
+       |        | flags           | pass       | window        +------+-------+
+   +---v--------+---+          +--v---------+  |                      |
+   | u_link         |          | u_apb      |  |   +------------------v--+
+   | park, link at  |          | engine bus |  +-->| u_store             |
+   | RTI, port TRST,|          | master     |      | arbiter, RAM, DIRTY,|
+   | bypass chain   |          +--^------+--+  +-->| HELD, parity        |
+   +---+------------+             |      |     |   +----------^----------+
+       |                     +----+----+ |     |              |
+       v                     |u_collect|-+-----+   +----------+----------+
+   MBIST, LBIST and          +---------+ |         | u_serve             |--> engine
+   child hub TAPs                        v         | round robin         |    fuse ports
+                               engine APB slaves   +---------------------+
+
+Units
+-----
+
+.. table::
+
+   ============== ======================= ====================================================
+   instance       module                  function
+   ============== ======================= ====================================================
+   ``u_access``   ``cmb_hub_access``      host TAP (``cmb_tap`` with the hub's IDCODE and the
+                                          HUBNET code), HUBNET register (``cmb_hub_net``),
+                                          bridge to the register file (``cmb_bridge``)
+   ``u_link``     ``cmb_hub_link``        pending and effective links, power-good
+                                          synchronizers (``cmb_hub_rsync``), TCK flags, port
+                                          TMS and TRST, the TDI to TDO chain
+   ``u_store``    ``cmb_hub_store``       arbiter over four users, the store RAM with parity
+                                          (``cmb_hub_ram``), DIRTY and HELD flops
+   ``u_fuse``     ``cmb_hub_fuse``        load at reset and on RELOAD, PROGRAM with pass-over,
+                                          read-back, VOID and retry, ``FUSE_NEXT``
+   ``u_serve``    ``cmb_hub_serve``       the engines' fuse ports, round robin, answers
+                                          dropped across an engine reset
+   ``u_collect``  ``cmb_hub_collect``     period counter, engine and macro cursor, skip
+                                          rules, store updates, ``UNREP``
+   ``u_apb``      ``cmb_hub_apb``         engine bus master, turns between pass-through and
+                                          collector, engine reset checks
+   ``u_regs``     ``cmb_hub_regs``        APB slave, bridge target, register file, refusal
+                                          rules, commands, events, store window, TAP snapshot
+   ============== ======================= ====================================================
+
+The package ``cmb_hub_pkg`` holds the configuration struct with its default
+and small values, the record header and its CRC function, the store and
+engine bus request and response structs, the collector's engine register
+offsets and the register file's input and output structs.
+
+Repair store
+------------
+
+The store holds ``24*neng`` words of 34 bits, the repair word and two even
+parity bits, in one single-port RAM behind ``cmb_hub_ram``. The wrapper
+places ``fakeram7_256x34`` when ``CMB_HUB_FAKERAM`` is defined, as synthesis
+does, and otherwise a behavioural array with the macro's read-before-write
+behaviour. DIRTY and HELD sit in flops beside the RAM.
+
+The arbiter grants one of four users a cycle: the fuse server (user 0), the
+fuse controller (1), the collector (2) and the register window (3). The
+server has priority. The other three take turns in round robin, and each of
+them counts its waiting cycles. A user that has waited 6 cycles becomes
+urgent and is served before the server, so the last of three waiting users
+is still granted in its ninth cycle. A user holds its request until the
+grant.
+
+An access takes two cycles to answer. The RAM is read (and written, for a
+write) in the grant cycle. In the next cycle the word before the access is
+checked for parity and the flags of the word are updated, and in the cycle
+after that the response reaches its user. Every response carries the word as
+it stood before the access with its parity result. A write sets DIRTY only
+when its request asks for it and the word changed or had a parity error, so
+the register window's write and the collector's write need one access each.
+A read by the server sets HELD when the word has a parity error and clears
+it otherwise.
+
+Fuse controller
+---------------
+
+``cmb_hub_fuse`` runs the load and PROGRAM as one state machine, so the two
+never overlap.
+
+.. table::
+
+   ================ ================================================================
+   state            action
+   ================ ================================================================
+   ``ST_CLEAR``     writes zero into every store word and clears its flags, one word
+                    a grant
+   ``ST_LOAD``      reads the fuse words in order with one request outstanding
+   ``ST_LOAD_END``  sets ``FUSE_NEXT``, raises LOAD_DONE and ``repair_ready_o``
+   ``ST_FIND``      walks the DIRTY bits in store order, one word a cycle
+   ``ST_WORD``      reads the store word of the record
+   ``ST_HEADER``    builds the header with its CRC
+   ``ST_PAIR``      checks for a free pair or raises FUSE_FULL
+   ``ST_OP``        waits for the acknowledge of one fuse operation
+   ``ST_CHECK``     checks the answer and launches the next operation
+   ``ST_CLEAN``     clears the word's DIRTY bit and advances ``FUSE_NEXT``
+   ``ST_END``       raises PROG_DONE
+   ================ ================================================================
+
+During the load the next read is launched in the cycle of the previous
+acknowledge, so the request rises in the cycle after it. Each pair is
+classified one cycle after its repair word arrives, and a valid record then
+asks the store for one write. At most one record waits for the store, and
+the load holds its next read while that write is not granted.
+
+A record attempt is a fixed sequence of fuse operations, each checked in
+``ST_CHECK`` before the next is launched.
+
+.. table::
+
+   =============== ============== ===========================================================
+   operation       word           next on success, on failure
+   =============== ============== ===========================================================
+   ``OP_PRE_HDR``  read ``2k``    ``OP_PRE_REP``
+   ``OP_PRE_REP``  read ``2k+1``  ``OP_PG_REP`` when both words read zero without error,
+                                  otherwise the pair is passed over
+   ``OP_PG_REP``   program        ``OP_PG_BODY``, ``OP_PG_VOID``
+                   ``2k+1``
+   ``OP_PG_BODY``  program ``2k`` ``OP_RB_REP``, ``OP_PG_VOID``
+   ``OP_RB_REP``   read ``2k+1``  ``OP_RB_BODY``, ``OP_PG_VOID``
+   ``OP_RB_BODY``  read ``2k``    ``OP_PG_MARK``, ``OP_PG_VOID``
+   ``OP_PG_MARK``  program ``2k`` ``OP_RB_HDR``, ``OP_PG_VOID``
+   ``OP_RB_HDR``   read ``2k``    the DIRTY bit is cleared, ``OP_PG_VOID``
+   ``OP_PG_VOID``  program ``2k`` a retry at the next pair, or PROG_FAIL after the second
+   =============== ============== ===========================================================
+
+A DIRTY word whose store read shows a parity error is never fused. PROGRAM
+then raises PROG_FAIL and ends. ABORT is kept until the record in progress,
+with its retry, has ended, and an ABORT that comes before the first record
+ends the command after that record.
+
+Fuse server
+-----------
+
+``cmb_hub_serve`` takes a request when its engine is out of reset, the store
+is ready and the engine has no earlier request in the server. It picks one
+engine a cycle in round robin and presents its store read. A pick that is not
+granted, because an urgent user goes first, is held and presented again
+before any new pick. The answer follows two cycles after the grant. An engine
+reset in the grant cycle or the cycle after it, or ``repair_ready_o`` low in
+any cycle up to the answer, marks the request as cut, and a cut request gets
+no acknowledge. The store
+access of a cut request still takes place and updates HELD. A
+request for macro 24 or more is answered with ``fuse_err`` in the next cycle
+without a store access.
+
+Engine bus and collector
+------------------------
+
+``cmb_hub_apb`` runs one transfer at a time through the states idle, setup,
+access and refuse. Both requesters show their next request, or none, in the
+cycle of their ``done``, so one transfer's last access cycle can be followed
+directly by the next one's setup. When both wait, the one that did not have
+the last transfer goes next. A transfer to an engine in reset gets no select
+and enters the refuse state, which answers with an error in the next cycle.
+An engine reset during setup or access ends the transfer with an error in
+that cycle. The engine checks and selects are decoded for both requesters
+before the choice between them.
+
+The register file takes an APB request in its setup phase and hands a
+pass-through to the bus in that same cycle, so the bus can be in setup during
+the hub's first access cycle.
+
+``cmb_hub_collect`` walks the engines of the mask with a cursor of engine,
+macro and phase (``STATUS``, ``REPAIRm``, ``ORIGINm``). Its bus request is
+shown from the next cursor value, so the reads follow each other with no idle
+cycle. The store word of each macro is read beside the bus reads, and the
+decision to write is taken one cycle after both reads and the store read are
+in. An engine reset seen in any cycle of an engine's reads cuts the rest of
+that engine. The period counter counts while the store is ready and is loaded
+with one at every collect start. Its due flag is registered, so a periodic
+collect starts ``COLLECT_PERIOD`` cycles after the last start, or when the
+command or store window write in the way has ended. A periodic start is not
+taken in a cycle in which a command write is.
+
+Registers
+---------
+
+``cmb_hub_regs`` serves one access at a time, APB first. The APB request is
+registered in its setup phase, so the decode starts from flops. A hub
+register access answers in the next cycle. A store window access holds the
+access select until the store answers, and a pass-through does not use it, so
+the bridge is served while a pass-through waits on the engine bus. An
+accepted command counts as running from its write until its unit shows it
+busy or done, which closes the gap in which a second command or a window
+write could be accepted. The events, ``irq_o`` and ``hub_err_o`` are
+registered, and the TAP snapshot word is taken from one cycle of the
+registered state.
+
+Scan path and links
+-------------------
+
+``cmb_hub_access`` reuses ``cmb_tap`` with the hub's IDCODE and the HUBNET
+code and adds two outputs of the TAP state, Run-Test/Idle and
+Test-Logic-Reset. ``cmb_hub_net`` holds the LINK register, the two SIBs and
+the two segments. The shift order from ``tdi_i`` is the access segment, the
+access SIB, the status segment, the status SIB and LINK, whose bit 0 drives
+the hub's own TDO. The access segment launches a bridge access at Update-DR
+only when its SIB was open before the scan.
+
+``cmb_hub_link`` keeps the pending and effective links in flops on the
+falling edge of TCK. The pending links take effect at a falling edge in
+Run-Test/Idle, and a port whose power good is low there is refused. A linked
+port whose power good is low is lost at the next falling edge in any state.
+Test-Logic-Reset and ``trst_ni`` clear both sets. The path is a chain of
+multiplexers with no flop, and ``port_tdi_o[p]`` is the path in front of
+port ``p``. A port is in the path and gets TMS only while it is linked and
+its power good level is high.
+
+``cmb_hub_rsync`` synchronizes each ``port_ready_i`` with two flops on the
+falling edge of TCK that a low input clears at once. The level drives the
+port's TMS, bypass and TRST. The link logic reads a second copy that changes
+only at falling edges and falls one edge after a low input, so the flops that
+act on a loss all see it at the same edge. ``port_trst_no`` is the AND of the
+power good level and a host term built from two flops on opposite TCK edges,
+which does not glitch.
+
+The TCK flags LINK_LOST and LINK_REFUSED are kept until the capture of the
+status segment that shows them. Each loss or refusal also drives a pulse of at
+least one TCK period, which crosses into ``clk_i`` through a two-flop
+synchronizer. The top sets the event at every change of the synchronized
+level, so one pulse sets it at its start and again at its end. A pulse is used
+instead of a toggle because a toggle would have to survive ``trst_ni``, and
+its reset would read as an event.
+
+Clock domains
+-------------
+
+.. table::
+
+   ============================== =================== ==============================================
+   signal                         from, to            crossing
+   ============================== =================== ==============================================
+   bridge request and response    TCK, ``clk_i``      ``cmb_bridge`` handshake with busy bit and
+                                                      target-ready wait
+   status snapshot                ``clk_i``, TCK      one registered word, taken by the bridge
+   ``LINK`` register              TCK, ``clk_i``      ``cmb_sync``, each bit alone
+   LINK_LOST and LINK_REFUSED     TCK, ``clk_i``      pulse through ``cmb_sync``, change detect
+   events
+   ``port_ready_i``               none, TCK fall      ``cmb_hub_rsync``, cleared at once by a low
+                                                      input
+   ``eng_rst_ni``                 ``clk_i``           sampled as an ordinary input
+   ============================== =================== ==============================================
+
+Timing
+------
+
+Every path from the APB ports starts from the register file's setup-phase
+flops, except the pass-through request, which goes to the engine bus master in
+the setup cycle. The engine bus master decodes both requesters before it
+chooses, and the collector's due flag is registered, to keep those paths short.
+The store takes its parity check and flag update one cycle after the RAM
+read. The header CRC is computed in its own state of the fuse controller,
+and the pair classification of the load one cycle after the repair word
+arrives.
