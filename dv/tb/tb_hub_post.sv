@@ -55,6 +55,11 @@ module tb_hub_post_engine (
   logic [NF-1:0][FW:0] mem_huff_wdata;
   logic [NF-1:0][FW:0] mem_huff_rdata;
 
+  // The hub's penable is shared by every engine, and the memory BIST checks that
+  // penable comes only with its own select, so penable is gated with it here.
+  logic penable;
+  assign penable = penable_i && psel_i;
+
   cmb_top #(
       .CFG(CFG)
   ) u_mbist (
@@ -69,7 +74,7 @@ module tb_hub_post_engine (
       .tdo_o(tdo_o),
       .tdo_oe_o(),
       .psel_i(psel_i),
-      .penable_i(penable_i),
+      .penable_i(penable),
       .pwrite_i(pwrite_i),
       .paddr_i(paddr_i),
       .pwdata_i(pwdata_i),

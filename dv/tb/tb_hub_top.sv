@@ -44,6 +44,7 @@ module tb_hub_top;
   // dut ports
   logic tck;
   logic trst_n;
+  logic trst_start;
   logic tms;
   logic tdi;
   logic tdo;
@@ -104,7 +105,7 @@ module tb_hub_top;
       .clk_i(clk),
       .rst_ni(rst_n),
       .tck_i(tck),
-      .trst_ni(trst_n),
+      .trst_ni(trst_n || trst_start),
       .tms_i(tms),
       .tdi_i(tdi),
       .tdo_o(tdo),
@@ -1113,6 +1114,7 @@ module tb_hub_top;
     string path;
     cycle = 0;
     rst_n = 1'b1;
+    trst_start = 1'b1;
     eng_rst_n = '1;
     port_ready = '1;
     port_parked = '1;
@@ -1149,6 +1151,7 @@ module tb_hub_top;
     // also resets asynchronously before the first clock edge
     #1;
     rst_n = 1'b0;
+    trst_start = 1'b0;
     eng_rst_n = '0;
     repeat (2) @(posedge clk);
     #1;
