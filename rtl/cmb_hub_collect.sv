@@ -53,6 +53,7 @@ module cmb_hub_collect
 
   typedef enum logic [2:0] {
     C_IDLE,
+    C_ARM,
     C_STATUS,
     C_REPAIR,
     C_ORIGIN,
@@ -106,26 +107,30 @@ module cmb_hub_collect
   logic                                   due_q;
   logic                                   period_on;
   logic                                   reach;
+  logic                                   arm;
   logic                                   go_ctrl;
   logic                                   go_periodic;
   logic                                   go;
 
+  // A periodic collect is armed for one cycle before it starts, and a command written in the
+  // cycle it was armed takes its place. Only then is the collect shown as busy, so the register
+  // file never refuses a command for a collect that it could not see.
   assign period_on = period_i != '0;
   assign reach = period_on && ready_i && ({1'b0, count_q} + 1'b1 >= {1'b0, period_i});
-  assign go_ctrl = start_i && phase_q == C_IDLE;
-  assign go_periodic = due_q && phase_q == C_IDLE && ready_i && !other_busy_i && !start_i &&
-      !cmd_write_i;
+  assign arm = due_q && phase_q == C_IDLE && ready_i && !other_busy_i && !start_i && !cmd_write_i;
+  assign go_ctrl = start_i && (phase_q == C_IDLE || phase_q == C_ARM);
+  assign go_periodic = phase_q == C_ARM && ready_i && !other_busy_i && !start_i && !cmd_write_i;
   assign go = go_ctrl || go_periodic;
 
-  // The counter is loaded with one at a collect start, so that with the registered due flag a
-  // periodic collect starts COLLECT_PERIOD cycles after the last one.
+  // The counter is loaded with two at a collect start, so that with the registered due flag and
+  // the armed cycle a periodic collect starts COLLECT_PERIOD cycles after the last one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       due_q   <= 1'b0;
     end else begin
       if (period_we_i || (reach && !go)) count_q <= '0;
-      else if (go) count_q <= PERIOD_W'(1);
+      else if (go) count_q <= PERIOD_W'(2);
       else if (period_on && ready_i) count_q <= count_q + PERIOD_W'(1);
 
       // a collect that falls due while another command runs waits for its end
@@ -143,6 +148,7 @@ module cmb_hub_collect
   logic abort_any;
   logic fail;
   logic data_ready;
+  logic read_rsp;
   logic latch_repair;
   logic latch_origin;
   logic consume;
@@ -157,8 +163,7 @@ module cmb_hub_collect
   assign rst_now = (phase_q == C_STATUS || in_macro) && !eng_rst_ni[eng_q[ENG_W-1:0]];
   assign abort_any = abort_q || abort_i;
   assign fail = ebus_rsp_i.err || cut_q || rst_now;
-  assign data_ready = (st_q == S_HAVE || (st_q == S_WAIT && store_rsp_i.valid)) &&
-      st_addr_q == cur_word;
+  assign data_ready = (st_q == S_HAVE || (st_q == S_WAIT && read_rsp)) && st_addr_q == cur_word;
 
   always_comb begin
     phase_d      = phase_q;
@@ -171,11 +176,13 @@ module cmb_hub_collect
     finish       = 1'b0;
 
     unique case (phase_q)
-      C_IDLE: begin
+      C_IDLE, C_ARM: begin
         if (go) begin
           phase_d = first[ENG_IDX_W] ? C_STATUS : C_END;
           eng_d   = first[ENG_IDX_W-1:0];
           macro_d = '0;
+        end else begin
+          phase_d = arm ? C_ARM : C_IDLE;
         end
       end
       C_STATUS: begin
@@ -226,7 +233,8 @@ module cmb_hub_collect
     end
 
     // next engine of the mask
-    if (phase_d == C_END && phase_q != C_IDLE && phase_q != C_END && !abort_any && next[ENG_IDX_W]) begin
+    if (phase_d == C_END && !(phase_q inside {C_IDLE, C_ARM, C_END}) && !abort_any &&
+        next[ENG_IDX_W]) begin
       phase_d = C_STATUS;
       eng_d   = next[ENG_IDX_W-1:0];
       macro_d = '0;
@@ -251,7 +259,7 @@ module cmb_hub_collect
         periodic_q <= go_periodic;
       end
       if (go || finish) abort_q <= 1'b0;
-      else if (abort_i && phase_q != C_IDLE) abort_q <= 1'b1;
+      else if (abort_i && phase_q != C_IDLE && phase_q != C_ARM) abort_q <= 1'b1;
 
       // a reset seen anywhere in an engine's reads cuts the rest of that engine
       if (eng_d != eng_q || phase_d == C_END || phase_d == C_IDLE) cut_q <= 1'b0;
@@ -313,9 +321,19 @@ module cmb_hub_collect
   end
 
   // store reads and writes, one at a time
+  // The store answers a write too, with the word it replaced. That answer comes before the one of
+  // a read granted after the write, and is passed over.
   logic store_need;
+  logic write_rsp_q;
 
   assign store_need = in_macro && !consume;
+  assign read_rsp   = store_rsp_i.valid && !write_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) write_rsp_q <= 1'b0;
+    else if (st_q == S_WRITE && store_gnt_i) write_rsp_q <= 1'b1;
+    else if (store_rsp_i.valid) write_rsp_q <= 1'b0;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -335,7 +353,7 @@ module cmb_hub_collect
         end
         S_READ:  if (store_gnt_i) st_q <= S_WAIT;
         S_WAIT: begin
-          if (store_rsp_i.valid) begin
+          if (read_rsp) begin
             st_perr_q <= store_rsp_i.perr;
             st_q      <= consume ? S_IDLE : S_HAVE;
           end
@@ -359,7 +377,7 @@ module cmb_hub_collect
 
   // the word read, then the repair word to write
   always_ff @(posedge clk_i) begin
-    if (st_q == S_WAIT && store_rsp_i.valid) st_word_q <= store_rsp_i.rdata;
+    if (st_q == S_WAIT && read_rsp) st_word_q <= store_rsp_i.rdata;
     else if (st_q == S_IDLE && dec_write) st_word_q <= repair_q;
   end
 
@@ -387,9 +405,8 @@ module cmb_hub_collect
     end
   end
 
-  // a periodic start shows at once, so no command is taken in its cycle
-  assign busy_o     = phase_q != C_IDLE || go_periodic;
-  assign periodic_o = (phase_q != C_IDLE && periodic_q) || go_periodic;
+  assign busy_o     = phase_q != C_IDLE;
+  assign periodic_o = phase_q == C_ARM || (phase_q != C_IDLE && periodic_q);
   assign unrep_o    = unrep_q;
 
 `ifndef SYNTHESIS

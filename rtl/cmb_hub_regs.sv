@@ -10,10 +10,14 @@ module cmb_hub_regs
     parameter type ebus_rsp_t = cmb_hub_ebus_rsp_t,
     parameter type regs_in_t = cmb_hub_regs_in_t,
     parameter type regs_out_t = cmb_hub_regs_out_t,
-    localparam int unsigned STATUS_W = 16
+    localparam int unsigned STATUS_W = 16,
+    localparam int unsigned NENG = CFG.neng
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // engine resets
+    input logic [NENG-1:0] eng_rst_ni,
 
     // apb4
     input  logic        psel_i,
@@ -53,7 +57,7 @@ module cmb_hub_regs
     output logic hub_err_o
 );
 
-  localparam int unsigned NENG = CFG.neng;
+  localparam int unsigned ENG_W = (NENG > 1) ? $clog2(NENG) : 1;
   localparam int unsigned NPORT = 2 * CFG.neng + CFG.nchild;
   localparam int unsigned INDEX_W = 10;
   localparam int unsigned REGION_W = 4;
@@ -121,18 +125,25 @@ module cmb_hub_regs
   logic         [REGION_W-1:0] region;
   logic                        region_pass;
   logic                        region_unmapped;
+  logic         [   ENG_W-1:0] region_eng;
+  logic                        pass_in_reset;
   logic                        apb_done;
 
   assign apb_take = psel_i & ~apb_req_q & ~apb_ready_q;
   assign region = paddr_i[15:12];
   assign region_pass = region != '0 && 32'(region) <= NENG;
   assign region_unmapped = 32'(region) > NENG;
+  assign region_eng = ENG_W'(region - REGION_W'(1));
+
+  // A pass-through to an engine in reset is answered in the first access cycle and never
+  // reaches the engine bus.
+  assign pass_in_reset = apb_take && region_pass && !eng_rst_ni[region_eng];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       apb_req_q  <= 1'b0;
       apb_pass_q <= 1'b0;
-    end else if (apb_take) begin
+    end else if (apb_take && !pass_in_reset) begin
       apb_req_q  <= 1'b1;
       apb_pass_q <= region_pass;
     end else if (apb_done) begin
@@ -157,7 +168,7 @@ module cmb_hub_regs
 
   always_comb begin
     pass_now       = '0;
-    pass_now.valid = apb_take && region_pass;
+    pass_now.valid = apb_take && region_pass && !pass_in_reset;
     pass_now.write = pwrite_i;
     pass_now.eng   = ENG_IDX_W'(region - REGION_W'(1));
     pass_now.addr  = {paddr_i[11:2], 2'b00};
@@ -499,7 +510,7 @@ module cmb_hub_regs
       tap_err_q   <= 1'b0;
       tap_rdata_q <= '0;
     end else begin
-      apb_ready_q <= apb_done;
+      apb_ready_q <= apb_done || pass_in_reset;
       tap_ack_q   <= tap_reg_done || (win_done && win_tap_q);
       if (apb_reg_done) begin
         apb_err_q   <= refuse;
@@ -507,9 +518,12 @@ module cmb_hub_regs
       end else if (win_done && !win_tap_q) begin
         apb_err_q   <= !win_write_q && store_rsp_i.perr;
         apb_rdata_q <= win_write_q ? '0 : store_rsp_i.rdata;
+      end else if (pass_in_reset) begin
+        apb_err_q   <= 1'b1;
+        apb_rdata_q <= '0;
       end else if (apb_pass_q && pass_rsp_i.done) begin
         apb_err_q   <= pass_rsp_i.err;
-        apb_rdata_q <= (apb_write_q || pass_rsp_i.err) ? '0 : pass_rsp_i.rdata;
+        apb_rdata_q <= apb_write_q ? '0 : pass_rsp_i.rdata;
       end
       if (tap_reg_done) begin
         tap_err_q   <= refuse;

@@ -376,6 +376,7 @@ module cmb_hub_top
   ) u_regs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .eng_rst_ni   (eng_rst_ni),
       .psel_i       (psel_i),
       .penable_i    (penable_i),
       .pwrite_i     (pwrite_i),
