@@ -5,6 +5,9 @@ RTL_F     := rtl/cmb_top.f
 SMALL_F   := rtl/cmb_top_small.f
 LBIST_TOP := cmb_lbist_top
 LBIST_F   := rtl/cmb_lbist_top.f
+HUB_TOP   := cmb_hub_top
+HUB_F     := rtl/cmb_hub_top.f
+HUB_SMALL_F := rtl/cmb_hub_top_small.f
 BUILD     := build
 PYTHON    ?= python3
 VERILATOR ?= verilator
@@ -27,6 +30,10 @@ lint:
 	$(SLANG) --top cmb_collar_hist -F rtl/cmb_collar_hist.f --error-limit 50
 	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(LBIST_TOP) -F $(LBIST_F) lint/waivers.vlt
 	$(SLANG) --top $(LBIST_TOP) -F $(LBIST_F) --error-limit 50
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module $(HUB_TOP) -F $(HUB_F) lint/waivers.vlt
+	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME --top-module cmb_hub_top_small -F $(HUB_SMALL_F) lint/waivers.vlt
+	$(SLANG) --top $(HUB_TOP) -F $(HUB_F) --error-limit 50
+	$(SLANG) --top cmb_hub_top_small -F $(HUB_SMALL_F) --error-limit 50
 
 test:
 	$(PYTHON) dv/run_all.py --sim-tb '$(SIM_TB)' --sim-random '$(SIM_TB_RANDOM)' --verilator $(VERILATOR) --build $(BUILD)/test --jobs $(JOBS) --skip $(TEST_SKIP)
@@ -36,7 +43,9 @@ elab:
 	$(call ELAB_RUN,$(TOP),$(RTL_F)) > $(BUILD)/elab/$(TOP).log 2>&1 || (cat $(BUILD)/elab/$(TOP).log; exit 1)
 	$(call ELAB_RUN,cmb_top_small,$(SMALL_F)) > $(BUILD)/elab/cmb_top_small.log 2>&1 || (cat $(BUILD)/elab/cmb_top_small.log; exit 1)
 	$(call ELAB_RUN,$(LBIST_TOP),$(LBIST_F)) > $(BUILD)/elab/$(LBIST_TOP).log 2>&1 || (cat $(BUILD)/elab/$(LBIST_TOP).log; exit 1)
-	@echo "elab: $(TOP), cmb_top_small and $(LBIST_TOP) clean"
+	$(call ELAB_RUN,$(HUB_TOP),$(HUB_F)) > $(BUILD)/elab/$(HUB_TOP).log 2>&1 || (cat $(BUILD)/elab/$(HUB_TOP).log; exit 1)
+	$(call ELAB_RUN,cmb_hub_top_small,$(HUB_SMALL_F)) > $(BUILD)/elab/cmb_hub_top_small.log 2>&1 || (cat $(BUILD)/elab/cmb_hub_top_small.log; exit 1)
+	@echo "elab: $(TOP), cmb_top_small, $(LBIST_TOP), $(HUB_TOP) and cmb_hub_top_small clean"
 
 synth:
 	$(MAKE) -f tools/synth.mk BUILD=$(BUILD)/synth
