@@ -906,7 +906,7 @@ class Traffic:
     them is in the store, because the specification leaves those outcomes open."""
 
     KINDS = ("load", "reload", "window", "collect", "program", "serve", "refused",
-             "registers", "pass", "periodic")
+             "registers", "pass", "periodic", "busy")
 
     def __init__(self, t, rng, faults=False):
         self.t = t
@@ -1166,6 +1166,45 @@ class Traffic:
             t.read(ENGINE_REG(engine, offset), value, err=err)
         self.check_registers()
 
+    def busy(self):
+        """Accesses refused while a command runs, then the command's own result."""
+        t, hub, rng, cfg = self.t, self.hub, self.rng, self.cfg
+        choices = [RELOAD]
+        if sum(hub.dirty) >= 2 and hub.fuse_next + 6 <= cfg.fuse_words:
+            choices.append(PROGRAM)
+        if any(engine.mem_ready for engine in hub.engines):
+            choices.append(COLLECT)
+        bit = rng.choice(choices)
+        done = {RELOAD: EV_LOAD_DONE, PROGRAM: EV_PROG_DONE, COLLECT: EV_COLLECT_DONE}[bit]
+        t.note(f"accesses while command {bit} runs")
+        if bit == COLLECT:
+            self.access(COLLECT_MASK, ones(cfg.neng))
+        t.write(EVENT, EVENT_MASK)
+        hub.write(EVENT, EVENT_MASK)
+        t.fuse_log_clear()
+        t.write(CTRL, bit)
+        hub.running = bit
+        hub.loading = bit == RELOAD
+        accesses = [(True, CTRL, rng.choice((COLLECT, PROGRAM, RELOAD))),
+                    (True, STORE(rng.randrange(cfg.neng), rng.randrange(MACROS)), 0x8000_0001)]
+        if bit == RELOAD:
+            accesses.append((False, STORE(rng.randrange(cfg.neng), rng.randrange(MACROS)), 0))
+        for write, offset, data in rng.sample(accesses, 2):
+            value, err = hub.access(write, offset, data)
+            if write:
+                t.write(offset, data, err=err)
+            else:
+                t.read(offset, value, err=err)
+        hub.running = None
+        hub.loading = False
+        t.poll(EVENT, done, done, 200_000)
+        hub.command(bit)
+        if bit == RELOAD:
+            self.corrupted.clear()
+        if bit == PROGRAM:
+            self.check_fuses()
+        self.check_registers(store_sample=8)
+
     def periodic(self):
         """Periodic collects until the period is turned off. A second collect finds
         nothing new, so the count of collects does not change the outcome."""
@@ -1190,11 +1229,11 @@ class Traffic:
         self.check_registers(store_sample=8)
 
     def run(self, count):
-        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1, 1)
+        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1, 1, 1)
         steps = {"load": self.load, "reload": self.reload, "window": self.window,
                  "collect": self.collect, "program": self.program, "serve": self.serve,
                  "refused": self.refused, "registers": self.registers,
-                 "pass": self.pass_through, "periodic": self.periodic}
+                 "pass": self.pass_through, "periodic": self.periodic, "busy": self.busy}
         t, rng = self.t, self.rng
         low = rng.randrange(1, 5)
         t.fuse_latency(low, low + rng.randrange(4), rng.randrange(1, 5), 6)
