@@ -27,9 +27,12 @@ UNITS = [
     ("lbist_seq", "dv/tb/tb_lbist_seq.f", "tb", r"tb_lbist_seq: \d+ tests PASS", [[]], [1, 2]),
     ("lbist_ctrl", "dv/tb/tb_lbist_ctrl.f", "tb", r"TEST tb_lbist_ctrl PASS",
      [[], ["LBIST_SMALL"], ["LBIST_MIXED"]], [1]),
-    ("hub_fuse", "dv/tb/tb_hub_fuse.f", "tb", r"tb_hub_fuse: PASS", [[], ["HUB_SMALL"]], [1, 2]),
-    ("hub_serve", "dv/tb/tb_hub_serve.f", "tb", r"tb_hub_serve: PASS", [[], ["HUB_SMALL"]], [1, 2]),
+    ("hub_fuse", "dv/tb/tb_hub_fuse.f", "tb", r"tb_hub_fuse: PASS",
+     [[], ["HUB_SMALL"], ["CMB_HUB_FAKERAM"]], [1, 2]),
+    ("hub_serve", "dv/tb/tb_hub_serve.f", "tb", r"tb_hub_serve: PASS",
+     [[], ["HUB_SMALL"], ["CMB_HUB_FAKERAM"]], [1, 2]),
     ("hub_apb", "dv/tb/tb_hub_apb.f", "tb_hub_apb", r"tb_hub_apb: \d+ checks PASS", [[]], [1, 2]),
+    ("hub_link", "dv/tb/tb_hub_link.f", "tb", r"tb_hub_link: PASS", [[], ["HUB_DEFAULT"]], [1, 2]),
 ]
 
 FAIL = re.compile(r"\bFAIL(ED)?\b|%Error|\bError\b|[Aa]ssertion failed")

@@ -116,6 +116,7 @@ module cmb_hub_fuse
 
   // program
   logic [WORD_IDX_W-1:0] walk_idx_q;
+  logic [2**WORD_IDX_W-1:0] dirty_pad;
   logic [ENG_IDX_W-1:0] walk_eng_q;
   logic [MACRO_IDX_W-1:0] walk_macro_q;
   logic [FUSE_NEXT_W-1:0] fuse_next_q;
@@ -142,6 +143,7 @@ module cmb_hub_fuse
   logic prog_fail_q;
   logic fuse_full_q;
 
+  assign dirty_pad = (2 ** WORD_IDX_W)'(dirty_i);
   assign rd_ack = rd_req_q && fuse_rd_ack_i;
   assign pg_ack = pg_req_q && fuse_pg_ack_i;
   assign st_gnt = st_req_q.valid && store_gnt_i;
@@ -292,7 +294,7 @@ module cmb_hub_fuse
         ST_FIND: begin
           if (32'(walk_idx_q) == NWORD || (abort_q && written_q)) begin
             state_q <= ST_END;
-          end else if (dirty_i[walk_idx_q[WORD_IDX_W-1:0]]) begin
+          end else if (dirty_pad[walk_idx_q]) begin
             state_q <= ST_WORD;
           end else begin
             walk_idx_q <= walk_idx_q + 1'b1;
@@ -532,8 +534,7 @@ module cmb_hub_fuse
           end
         end
         ST_FIND: begin
-          if (32'(walk_idx_q) != NWORD && !(abort_q && written_q) &&
-              dirty_i[walk_idx_q[WORD_IDX_W-1:0]]) begin
+          if (32'(walk_idx_q) != NWORD && !(abort_q && written_q) && dirty_pad[walk_idx_q]) begin
             st_req_q       <= '0;
             st_req_q.valid <= 1'b1;
             st_req_q.addr  <= STORE_ADDR_W'(walk_idx_q);

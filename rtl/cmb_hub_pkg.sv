@@ -133,6 +133,7 @@ package cmb_hub_pkg;
     logic                    write;
     // a read by the server sets HELD on a parity error and clears it otherwise
     logic                    serve;
+    // with a write, DIRTY is set only when the word changes or had a parity error
     logic                    set_dirty;
     logic                    clr_dirty;
     logic                    set_held;

@@ -4,6 +4,13 @@
     errors++; \
   end
 
+// the store's array, behind the macro in netlist builds
+`ifdef CMB_HUB_FAKERAM
+`define STORE_MEM u_store.u_ram.u_macro.mem_q
+`else
+`define STORE_MEM u_store.u_ram.mem_q
+`endif
+
 module tb;
 
   import cmb_hub_pkg::*;
@@ -426,7 +433,7 @@ module tb;
     ref_load();
     for (int w = 0; w < NWORD; w++) begin
       logic [33:0] raw;
-      raw = u_store.u_ram.mem_q[w];
+      raw = `STORE_MEM[w];
       if (raw[31:0] != e_store[w] || raw[32] != ^raw[15:0] || raw[33] != ^raw[31:16]) begin
         `MISMATCH($sformatf("%s: store word %0d is %h, expected %h", what, w, raw, e_store[w]));
       end
@@ -702,7 +709,7 @@ module tb;
     blank_array();
     do_reload("parity load");
     win_write(5, 32'h0000_00A5);
-    u_store.u_ram.mem_q[5][3] = ~u_store.u_ram.mem_q[5][3];
+    `STORE_MEM[5][3] = ~`STORE_MEM[5][3];
     programs = 0;
     clear_events();
     pulse(prog);

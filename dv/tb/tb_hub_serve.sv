@@ -4,6 +4,13 @@
     errors++; \
   end
 
+// the store's array, behind the macro in netlist builds
+`ifdef CMB_HUB_FAKERAM
+`define STORE_MEM u_store.u_ram.u_macro.mem_q
+`else
+`define STORE_MEM u_store.u_ram.mem_q
+`endif
+
 module tb;
 
   import cmb_hub_pkg::*;
@@ -95,7 +102,7 @@ module tb;
       if (corrupt[w]) begin
         raw[$urandom_range(33)] ^= 1'b1;
       end
-      u_store.u_ram.mem_q[w] = raw;
+      `STORE_MEM[w] = raw;
     end
   endtask
 
