@@ -1228,8 +1228,10 @@ class Traffic:
         hub.collect(periodic=True)
         self.check_registers(store_sample=8)
 
-    def run(self, count):
-        weights = (1, 2, 3, 4, 3, 2, 1, 1, 1, 1, 1)
+    def run(self, count, kinds=None):
+        kinds = self.KINDS if kinds is None else kinds
+        weights = [dict(zip(self.KINDS, (1, 2, 3, 4, 3, 2, 1, 1, 1, 1, 1)))[kind]
+                   for kind in kinds]
         steps = {"load": self.load, "reload": self.reload, "window": self.window,
                  "collect": self.collect, "program": self.program, "serve": self.serve,
                  "refused": self.refused, "registers": self.registers,
@@ -1242,7 +1244,7 @@ class Traffic:
         t.boot()
         self.load()
         for _ in range(count - 1):
-            steps[self.rng.choices(self.KINDS, weights)[0]]()
+            steps[self.rng.choices(kinds, weights)[0]]()
 
 
 # the scan path and the link state, so that the hub has one model; the TCK side's

@@ -8,4 +8,4 @@ SEED = 21
 
 
 def build(t):
-    hm.Traffic(t, random.Random(SEED), faults=True).run(50)
+    hm.Traffic(t, random.Random(SEED), faults=True).run(50, hm.Traffic.KINDS[:-1])

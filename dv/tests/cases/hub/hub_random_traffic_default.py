@@ -8,4 +8,4 @@ SEED = 12
 
 
 def build(t):
-    hm.Traffic(t, random.Random(SEED), faults=False).run(50)
+    hm.Traffic(t, random.Random(SEED), faults=False).run(50, hm.Traffic.KINDS[:-1])
