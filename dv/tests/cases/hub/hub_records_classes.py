@@ -29,10 +29,10 @@ def check(t, hub):
 
 def serve_all(t, hub):
     t.engine_reset(0b11, 4)
-    t.engines_loaded(0b11, 2_000)
+    t.wait_loaded(0b11, 2_000)
     for engine in range(2):
         for macro, (data, err) in enumerate(hub.engine_load(engine)):
-            t.engine_got(engine, macro, data, err)
+            t.eng_got(engine, macro, data, err)
 
 
 def build(t):
@@ -48,7 +48,7 @@ def build(t):
     load(t, hub, hm.image_of(cfg, pairs))
     serve_all(t, hub)
 
-    # bad for each reason, one load each being too few pairs
+    # bad pairs of every kind, over two loads of the eight pairs
     marker = [Record(0, 1, 0x11, marker=marker) for marker in (0, 1, 2)]
     reserved = [Record(0, 1, 0x11, reserved=1 << bit) for bit in (0, 6, 12)]
     crc = Record(0, 2, 0x22)
@@ -57,7 +57,8 @@ def build(t):
     ranges = [Record(2, 0, 0x31), Record(7, 0, 0x32), Record(0, 24, 0x33), Record(1, 31, 0x34)]
     load(t, hub, hm.image_of(cfg, ranges + [Record(1, 0, 0x35), Record(1, 0, 0)]))
 
-    # read errors: on a header, on a repair word, on a blank pair and on a void header
+    # read errors on a header, a repair word, a blank pair, a void pair's word and a
+    # void header
     image = hm.image_of(cfg, [Record(0, 3, 0x41), Record(0, 4, 0x42), (0, 0),
                               (hm.VOID, 0x44), Record(0, 5, 0x45), (hm.VOID, 0)])
     load(t, hub, image, [(0, 1), (3, 1), (4, 1), (7, 1), (10, 2)])
