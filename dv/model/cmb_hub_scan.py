@@ -41,6 +41,9 @@ ST_BUSY, ST_TARGET_READY, ST_ACC_ERR = 0, 1, 2
 ST_READY, ST_CMD_BUSY, ST_LOADING, ST_HUB_ERR, ST_IRQ = 3, 4, 5, 6, 7
 ST_LINK_LOST, ST_SNAP_VALID, ST_LINK_REFUSED = 11, 12, 13
 
+# TCK half period of the testbenches
+TCK_HALF_PS = 10_000
+
 # TCK cycles after which a snapshot, a bridge access or a TAP reset has settled
 SETTLE = 40
 
@@ -537,8 +540,15 @@ class Session:
         return str(device.ir_len) if isinstance(device, PortTap) else "-"
 
     # one TCK cycle, returning the TDO that the host sees at its rising edge
-    def cycle(self, tms, tdi=0):
+    def cycle(self, tms, tdi=0, pulse=None):
+        """pulse=(hub, port, delay_ps, width_ps) drops that power good in the
+        low phase of this cycle, after the checks and before the rising edge."""
         root = self.root
+        if pulse is not None:
+            hub, port, delay, width = pulse
+            if delay <= TCK_HALF_PS // 2 or delay + width >= TCK_HALF_PS:
+                raise ModelError(f"pulse at {delay} ps for {width} ps leaves the low phase")
+            self.lines.append(f"B {hub} {port} {delay} {width}")
         root.fall()
         state = root.state
         tdo = root.tdo() if state in SHIFTS else None
@@ -547,6 +557,9 @@ class Session:
         trst = "".join(str(self.hubs[h].port_trst(p)) for h, p in self.slots)
         exp, mask = (0, 0) if tdo is None else (tdo, 1)
         self.lines.append(f"C {tms} {tdi} {exp} {mask} {root.tdo_oe()} {states} {parked} {trst}")
+        if pulse is not None:
+            self.hubs[hub].set_ready(port, 0)
+            self.hubs[hub].set_ready(port, 1)
         root.rise(tms, tdi)
         self.count += 1
         return tdo
@@ -628,6 +641,23 @@ class Session:
         self.lines.append(f"Q {addr:x} {value & mask:08x} {mask:08x}")
         return value
 
+    def select(self, code, codes=None):
+        """IR scan of the path, returning the expected capture."""
+        return self.scan_ir(ir_vector(self.root, code, codes))
+
+    def hubnet(self, links, sib_status=0, sib_access=0, access=None, child=None):
+        """DR scan of a HUBNET register with the rest of the path in BYPASS.
+
+        With child=port the root is in BYPASS and the child hub on that port
+        is in HUBNET. Returns the captured HUBNET bits of that hub."""
+        hub = self.root if child is None else self.root.ports[child]
+        own = hubnet_bits(hub, links, sib_status, sib_access, access)
+        if child is None:
+            bits, spans = compose(self.root, own)
+            return pick(self.scan_dr(bits), spans)
+        bits, spans = compose(self.root, [0], {child: (own, {})})
+        return pick(self.scan_dr(bits), spans, child, "own")
+
     def text(self):
         return "\n".join(self.lines + ["E", ""])
 
@@ -695,3 +725,71 @@ def hubnet_fields(hub, captured):
     if "access" in layout:
         fields["access"] = captured[layout["access"]:layout["access"] + ACCESS_LEN]
     return fields
+
+
+def compose(hub, own, devices=None):
+    """Shift-in bits of a DR scan and where each register sits in them.
+
+    own is the hub's own register, devices maps a port to its bits, or for a
+    child hub to a pair of the child's own bits and its devices. A port left
+    out is in BYPASS. The spans map "own" and each port to (start, end), or
+    a child's port to (start, end, spans)."""
+    devices = devices or {}
+    bits, spans = [], {}
+    for port, device in path_devices(hub):
+        entry = devices.get(port, [0])
+        start = len(bits)
+        if isinstance(entry, tuple):
+            sub_bits, sub_spans = compose(device, *entry)
+            bits += sub_bits
+            spans[port] = (start, len(bits), sub_spans)
+        else:
+            bits += entry
+            spans[port] = (start, len(bits))
+    spans["own"] = (len(bits), len(bits) + len(own))
+    return bits + list(own), spans
+
+
+def pick(out, spans, *keys):
+    """The bits of one register from a scan's output: pick(out, spans, 16, 2)
+    is port 2 of the child hub on port 16."""
+    for i, key in enumerate(keys):
+        span = spans[key]
+        if i < len(keys) - 1:
+            out = out[span[0]:span[1]]
+            spans = span[2]
+        else:
+            return out[span[0]:span[1]]
+    return out[spans["own"][0]:spans["own"][1]]
+
+
+# the JTAG testbench: port TAP models on every port, and in the child bench
+# a small hub with its own TAP models on port 2*neng
+ROOT_IR = (4, 5, 7, 4, 3, 6, 4, 8, 4, 5, 2, 7, 4, 6, 3, 5, 4, 6, 5)
+CHILD_IR = (4, 7, 3, 5, 6)
+CHILD_IDCODE = 0x1CB2_1001
+DR_CODE = 2
+
+
+def dr_length(port):
+    return 1 + (7 * port) % 23
+
+
+def root_tap(port):
+    return PortTap(ROOT_IR[port], 0x2000_0001 | port << 12, dr_length(port))
+
+
+def child_tap(port):
+    return PortTap(CHILD_IR[port], 0x3000_0001 | port << 12, dr_length(port + 3))
+
+
+def jtag_bench(child=False, name="case"):
+    devices = [root_tap(p) for p in range(len(ROOT_IR))]
+    hubs = []
+    if child:
+        sub = Hub(neng=2, nchild=1, idcode=CHILD_IDCODE,
+                  ports=[child_tap(q) for q in range(len(CHILD_IR))], name="child")
+        devices[16] = sub
+        hubs = [sub]
+    root = Hub(ports=devices, name="root")
+    return Session(root, [root] + hubs, name)
