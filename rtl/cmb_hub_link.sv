@@ -28,8 +28,8 @@ module cmb_hub_link
     output logic [NPORT-1:0] link_o,
     output logic             lost_flag_o,
     output logic             refused_flag_o,
-    output logic             lost_toggle_o,
-    output logic             refused_toggle_o
+    output logic             lost_event_o,
+    output logic             refused_event_o
 );
 
   // power good
@@ -51,24 +51,37 @@ module cmb_hub_link
   logic [NPORT-1:0] linked_q;
   logic [NPORT-1:0] pending_d;
   logic [NPORT-1:0] linked_d;
+  logic [NPORT-1:0] dropped;
   logic [NPORT-1:0] lost;
   logic [NPORT-1:0] refused;
+
+  // The sampled power good shows a fall one edge late. A port found fallen now had lost power
+  // good before the last edge, so the event is the one that edge would have raised: a loss if
+  // the port was linked, a refusal if the edge was in run-test/idle and would have linked it.
+  logic [NPORT-1:0] sampled_past_q;
+  logic [NPORT-1:0] would_lose_q;
+  logic [NPORT-1:0] would_refuse_q;
+  logic [NPORT-1:0] fallen;
+
+  assign fallen = sampled_past_q & ~ready_sampled;
 
   always_comb begin
     pending_d = net_update_i ? net_link_i : pending_q;
     linked_d  = linked_q;
-    refused   = '0;
+    refused   = fallen & would_refuse_q;
 
     if (host_rti_i) begin
-      refused   = pending_q & ~linked_q & ~ready_sampled;
+      refused   = refused | (pending_q & ~linked_q & ~ready_sampled);
       pending_d = pending_q & ready_sampled;
       linked_d  = pending_q & ready_sampled;
     end
 
-    // a loss parks the port and drops its request, so it is never refused as well
-    lost      = linked_q & ~ready_sampled;
-    linked_d  = linked_d & ~lost;
-    pending_d = pending_d & ~lost;
+    // A port without power good is parked and its request dropped. A request written at this
+    // edge is newer than the loss, so it stays.
+    dropped  = linked_q & ~ready_sampled;
+    lost     = fallen & would_lose_q;
+    linked_d = linked_d & ~dropped;
+    if (!net_update_i) pending_d = pending_d & ~dropped;
   end
 
   always_ff @(negedge tck_i or negedge trst_ni) begin
@@ -81,6 +94,18 @@ module cmb_hub_link
     end else begin
       pending_q <= pending_d;
       linked_q  <= linked_d;
+    end
+  end
+
+  always_ff @(negedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) begin
+      sampled_past_q <= '0;
+      would_lose_q   <= '0;
+      would_refuse_q <= '0;
+    end else begin
+      sampled_past_q <= ready_sampled;
+      would_lose_q   <= host_tlr_i ? '0 : linked_q;
+      would_refuse_q <= host_rti_i ? pending_q & ~linked_q : '0;
     end
   end
 
@@ -143,12 +168,13 @@ module cmb_hub_link
     assign path[p+1]     = active[p] ? port_tdo_i[p] : path[p];
   end
 
-  assign tdo_o            = path[NPORT];
-  assign link_o           = linked_q;
-  assign lost_flag_o      = lost_flag_q;
-  assign refused_flag_o   = refused_flag_q;
-  assign lost_toggle_o    = lost_pulse_q;
-  assign refused_toggle_o = refused_pulse_q;
+  assign tdo_o           = path[NPORT];
+  // a port whose loss is sampled but not yet applied no longer counts as linked
+  assign link_o          = linked_q & ready_sampled;
+  assign lost_flag_o     = lost_flag_q;
+  assign refused_flag_o  = refused_flag_q;
+  assign lost_event_o    = lost_pulse_q;
+  assign refused_event_o = refused_pulse_q;
 
 `ifndef SYNTHESIS
   // checks of the past start one edge after trst_ni, which may fall and rise between edges

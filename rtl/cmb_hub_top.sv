@@ -181,8 +181,8 @@ module cmb_hub_top
       .link_o           (link_tck),
       .lost_flag_o      (link_lost_flag),
       .refused_flag_o   (link_refused_flag),
-      .lost_toggle_o    (link_lost_toggle),
-      .refused_toggle_o (link_refused_toggle)
+      .lost_event_o     (link_lost_toggle),
+      .refused_event_o  (link_refused_toggle)
   );
 
   // link state into clk, each bit alone
