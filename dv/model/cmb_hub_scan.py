@@ -49,7 +49,7 @@ SETTLE = 40
 
 HUB_ID = 0x4855_4201
 REG_ID, REG_STATUS, REG_EVENT, REG_IRQ_EN, REG_LINK = 0x000, 0x010, 0x014, 0x018, 0x028
-EV_LINK_REFUSED, EV_LINK_LOST = 1 << 10, 1 << 11
+EV_CMD_REJECT, EV_LINK_REFUSED, EV_LINK_LOST = 1 << 9, 1 << 10, 1 << 11
 
 
 class ModelError(Exception):
@@ -178,6 +178,10 @@ class PortTap:
     def taps(self):
         return [self]
 
+    def chain_length(self):
+        """Length of the data register that a DR scan goes through now."""
+        return {"id": 32, "dr": self.dr_len, "bypass": 1}[self.selected()]
+
     def ir_length(self):
         return self.ir_len
 
@@ -199,6 +203,7 @@ class Registers:
             return self.values[REG_EVENT] | self.hub.link_events, False
         if addr in self.values:
             return self.values[addr], False
+        self.values[REG_EVENT] |= EV_CMD_REJECT
         return 0, True
 
     def write(self, addr, data):
@@ -209,6 +214,7 @@ class Registers:
         if addr in self.writable:
             self.values[addr] = data & self.writable[addr]
             return False
+        self.values[REG_EVENT] |= EV_CMD_REJECT
         return True
 
 
@@ -231,6 +237,7 @@ class Hub:
         self.link_events = 0
         self.trst_n = 0
         self.cycles = 0
+        self.repair_changed = -SETTLE
         self.reset()
         self.update_ports()
 
@@ -333,7 +340,7 @@ class Hub:
         status[ST_BUSY] = None if busy else 0
         status[ST_TARGET_READY] = 1
         status[ST_ACC_ERR] = None if busy else self.acc_err
-        if self.settled(self.tlr_left):
+        if self.settled(self.tlr_left) and self.settled(self.repair_changed):
             snap = regs.read(REG_STATUS)[0]
             status[ST_READY] = snap & 1
             status[ST_CMD_BUSY] = snap >> 1 & 1
@@ -374,6 +381,7 @@ class Hub:
             raise ModelError(f"{self.name}: access launched with open bits or while busy")
         addr <<= 2
         self.acc_addr = addr
+        self.repair_changed = self.cycles
         self.busy_until = self.cycles + SETTLE
         if write:
             self.acc_err = int(self.registers.write(addr, data))
@@ -505,6 +513,11 @@ class Hub:
     def ir_length(self):
         return IR_LEN
 
+    def chain_length(self):
+        code = self.ir_code()
+        own = 32 if code == IR_IDCODE else self.hubnet_length() if code == IR_HUBNET else 1
+        return own + sum(device.chain_length() for _, device in path_devices(self))
+
     def path_devices(self):
         return [self.ports[p] for p in range(self.nport) if self.in_path(p)]
 
@@ -606,6 +619,12 @@ class Session:
         self.lines.append(f"P {hub} {port} {level}")
         self.hubs[hub].set_ready(port, level)
 
+    def sample(self):
+        """Check the port TRSTs and TAP states now, in the high phase."""
+        states = "".join(state_char(self.hubs[h].ports[p]) for h, p in self.slots)
+        trst = "".join(str(self.hubs[h].port_trst(p)) for h, p in self.slots)
+        self.lines.append(f"S {states} {trst}")
+
     def delay(self, ps):
         self.lines.append(f"D {ps}")
 
@@ -614,9 +633,11 @@ class Session:
             self.delay(stopped_ps)
         self.ready(hub, port, 0)
         self.delay(width_ps)
+        self.sample()
         self.ready(hub, port, 1)
         if stopped_ps:
             self.delay(stopped_ps)
+        self.sample()
 
     def trst(self, level):
         self.lines.append(f"R {level}")
@@ -634,6 +655,8 @@ class Session:
         self.clk_wait(16)
         self.lines.append(f"W {addr:x} {data:08x}")
         self.root.registers.write(addr, data)
+        # the snapshot follows only with TCK running
+        self.root.repair_changed = self.root.cycles
 
     def apb_read(self, addr, mask=0xFFFF_FFFF):
         self.clk_wait(16)
@@ -649,7 +672,8 @@ class Session:
         """DR scan of a HUBNET register with the rest of the path in BYPASS.
 
         With child=port the root is in BYPASS and the child hub on that port
-        is in HUBNET. Returns the captured HUBNET bits of that hub."""
+        is in HUBNET. Every other TAP is scanned through the register it has
+    selected. Returns the captured HUBNET bits of that hub."""
         hub = self.root if child is None else self.root.ports[child]
         own = hubnet_bits(hub, links, sib_status, sib_access, access)
         if child is None:
@@ -737,7 +761,7 @@ def compose(hub, own, devices=None):
     devices = devices or {}
     bits, spans = [], {}
     for port, device in path_devices(hub):
-        entry = devices.get(port, [0])
+        entry = devices.get(port, [0] * device.chain_length())
         start = len(bits)
         if isinstance(entry, tuple):
             sub_bits, sub_spans = compose(device, *entry)

@@ -368,6 +368,17 @@ module tb_hub_jtag;
     pwrite = 1'b0;
   endtask
 
+  function automatic void check_ports(string states, string trsts);
+    for (int s = 0; s < NSLOT; s++) begin
+      int want = hex_digit(states[s]);
+      if (want >= 0 && slot_state[s] !== want[3:0])
+        report($sformatf("slot %0d: TAP state expected %0d, seen %0d", s, want, slot_state[s]));
+      if (slot_trst_n[s] !== (trsts[s] == "1"))
+        report($sformatf("slot %0d: port TRST expected %c, seen %b", s, trsts[s],
+                         slot_trst_n[s]));
+    end
+  endfunction
+
   // one TCK cycle: falling edge with the new TMS and TDI, checks, rising edge
   task automatic tck_cycle(input logic tms_v, input logic tdi_v, input logic tdo_exp,
                            input logic tdo_care, input logic oe_exp, input string states,
@@ -381,14 +392,7 @@ module tb_hub_jtag;
       report($sformatf("TMS %b TDI %b: TDO expected %b, seen %b", tms_v, tdi_v, tdo_exp, tdo));
     if (tdo_oe !== oe_exp)
       report($sformatf("tdo_oe_o expected %b, seen %b", oe_exp, tdo_oe));
-    for (int s = 0; s < NSLOT; s++) begin
-      int want = hex_digit(states[s]);
-      if (want >= 0 && slot_state[s] !== want[3:0])
-        report($sformatf("slot %0d: TAP state expected %0d, seen %0d", s, want, slot_state[s]));
-      if (slot_trst_n[s] !== (trsts[s] == "1"))
-        report($sformatf("slot %0d: port TRST expected %c, seen %b", s, trsts[s],
-                         slot_trst_n[s]));
-    end
+    check_ports(states, trsts);
     #(TCK_HALF - TCK_HALF / 2);
     tck = 1'b1;
     #(TCK_HALF);
@@ -484,6 +488,11 @@ module tb_hub_jtag;
               else child_ready[port] = 1'b1;
             end
           join_none
+        end
+        "S": begin
+          string states, trsts;
+          void'($fscanf(fd, "%s %s", states, trsts));
+          check_ports(states, trsts);
         end
         "D": begin
           int ps;
