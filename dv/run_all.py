@@ -63,6 +63,12 @@ def suites(args):
                      f"{build}/hub_sim", "--jobs", jobs]),
         ("hub verilator", [sys.executable, "dv/run_hub_tests.py", "--sim", "verilator",
                            "--verilator", vl, "--build", f"{build}/hub_vl", "--jobs", jobs]),
+        ("hub jtag sim", [sys.executable, "dv/run_hub_jtag_tests.py", "--sim", "sim", "--sim-cmd",
+                          sim_tb + " {plusargs}", "--build", f"{build}/hub_jtag_sim", "--jobs",
+                          jobs]),
+        ("hub jtag verilator", [sys.executable, "dv/run_hub_jtag_tests.py", "--sim", "verilator",
+                                "--verilator", vl, "--build", f"{build}/hub_jtag_vl", "--jobs",
+                                jobs]),
         ("hub model", [sys.executable, "dv/model/test_cmb_hub_model.py"]),
         ("hub scan model", [sys.executable, "dv/model/test_cmb_hub_scan.py"]),
     ]
