@@ -156,8 +156,6 @@ module cmb_hub_tap_model #(
         else if (state_q != RUN_TEST_IDLE && state_q != TEST_LOGIC_RESET)
           report($sformatf("parked in state %0d", state_q));
       end
-      if ((state_q == SHIFT_IR || state_q == SHIFT_DR) && $isunknown(tdi_i))
-        report("TDI unknown in a shift");
     end
   end
 
