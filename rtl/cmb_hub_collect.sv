@@ -160,7 +160,10 @@ module cmb_hub_collect
   assign cur_word = STORE_ADDR_W'({eng_q, 4'b0000}) + STORE_ADDR_W'({eng_q, 3'b000}) +
       STORE_ADDR_W'(macro_q);
   assign in_macro = phase_q == C_REPAIR || phase_q == C_ORIGIN || phase_q == C_WAIT;
-  assign rst_now = (phase_q == C_STATUS || in_macro) && !eng_rst_ni[eng_q[ENG_W-1:0]];
+  // an engine's reads end with the last ORIGIN read, so a reset while its store word is awaited
+  // cuts nothing
+  assign rst_now = (phase_q == C_STATUS || in_macro) &&
+      !(phase_q == C_WAIT && macro_q == LAST_MACRO) && !eng_rst_ni[eng_q[ENG_W-1:0]];
   assign abort_any = abort_q || abort_i;
   assign fail = ebus_rsp_i.err || cut_q || rst_now;
   assign data_ready = (st_q == S_HAVE || (st_q == S_WAIT && read_rsp)) && st_addr_q == cur_word;

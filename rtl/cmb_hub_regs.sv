@@ -347,6 +347,8 @@ module cmb_hub_regs
   end
 
   // store window
+  // The access is copied in every cycle in which the window is free, so that the write rules
+  // stay off the enable of these flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_state_q <= WIN_IDLE;
@@ -355,16 +357,14 @@ module cmb_hub_regs
       win_addr_q  <= '0;
       win_wdata_q <= '0;
     end else begin
+      if (win_free) begin
+        win_tap_q   <= !apb_access;
+        win_write_q <= acc_write;
+        win_addr_q  <= store_addr;
+        win_wdata_q <= acc_wdata;
+      end
       unique case (win_state_q)
-        WIN_IDLE: begin
-          if (win_start) begin
-            win_state_q <= WIN_REQ;
-            win_tap_q   <= tap_access;
-            win_write_q <= acc_write;
-            win_addr_q  <= store_addr;
-            win_wdata_q <= acc_wdata;
-          end
-        end
+        WIN_IDLE: if (win_start) win_state_q <= WIN_REQ;
         WIN_REQ:  if (store_gnt_i) win_state_q <= WIN_WAIT;
         WIN_WAIT: if (store_rsp_i.valid) win_state_q <= WIN_IDLE;
         default:  win_state_q <= WIN_IDLE;
