@@ -108,6 +108,7 @@ module tb;
 
   // engines in the memory BIST's fuse port protocol
   bit burst;
+  bit measure;
   bit go;
   bit engines_on;
   int ready_since;
@@ -160,7 +161,7 @@ module tb;
           if (!ready) begin
             `MISMATCH($sformatf("engine %0d answered while the store was not ready", e));
           end
-          if (burst && cycle - seen + 1 > worst_answer) begin
+          if ((burst || measure) && cycle - seen + 1 > worst_answer) begin
             worst_answer = cycle - seen + 1;
           end
           answers++;
@@ -282,6 +283,7 @@ module tb;
     ready = 1'b0;
     eng_rst_n = '0;
     burst = 1'b0;
+    measure = 1'b0;
     go = 1'b0;
     engines_on = 1'b1;
     pace = 6;
@@ -327,6 +329,20 @@ module tb;
     user_gap_max = 0;
     bursts(40, "three users back to back");
     user_gap_max = 8;
+
+    // every engine asking again as soon as it may
+    users_on = '0;
+    pace = 0;
+    repeat (20) @(negedge clk);
+    worst_answer = 0;
+    measure = 1'b1;
+    repeat (2000) @(negedge clk);
+    measure = 1'b0;
+    $display("tb_hub_serve: engines asking back to back: worst answer %0d cycles", worst_answer);
+    if (worst_answer > ANSWER_BOUND) begin
+      `MISMATCH($sformatf("answer took %0d cycles", worst_answer));
+    end
+    pace = 6;
 
     // random traffic with engine resets and ready drops
     for (int i = 0; i < 4000; i++) begin
