@@ -80,10 +80,11 @@ def case_names(selected):
 
 
 class Case:
-    def __init__(self, name, bench, max_cycles):
+    def __init__(self, name, bench, max_cycles, plusargs):
         self.name = name
         self.bench = bench
         self.max_cycles = max_cycles
+        self.plusargs = plusargs
 
 
 def generate(name, out):
@@ -101,7 +102,8 @@ def generate(name, out):
     session.trst(1)
     module.build(session)
     session.write(os.path.join(out, name + ".vec"))
-    return Case(name, bench, getattr(module, "MAX_CYCLES", 20 * session.count + 1000))
+    return Case(name, bench, getattr(module, "MAX_CYCLES", 20 * session.count + 1000),
+                list(getattr(module, "PLUSARGS", [])))
 
 
 def verilator_build(args, bench):
@@ -122,7 +124,7 @@ def verilator_build(args, bench):
 def run_one(args, case, binaries):
     filelist, top, defines = BENCHES[case.bench]
     plusargs = [f"+test={case.name}", f"+stim={os.path.join(args.build, case.name + '.vec')}",
-                f"+max_cycles={case.max_cycles}"]
+                f"+max_cycles={case.max_cycles}"] + case.plusargs
     if args.sim == "verilator":
         cmd = [binaries[case.bench]] + plusargs + [
             f"+verilator+seed+{args.seed}", "+verilator+error+limit+100",

@@ -94,6 +94,8 @@ class PortTap:
         self.idcode_code = idcode_code
         self.ir_capture = ir_capture & ((1 << ir_len) - 1)
         self.dr_reset = dr_reset
+        # False for a real block's TAP, whose state the testbench cannot see
+        self.bench_model = True
         self.trst_n = 0
         self.resets = 0
         self.reset()
@@ -184,6 +186,137 @@ class PortTap:
 
     def ir_length(self):
         return self.ir_len
+
+
+class IjtagTap(PortTap):
+    """The memory BIST's TAP: IDCODE, BYPASS and the IJTAG SIB network with
+    its status, access and diagnostic segments. Register reads through the
+    access segment return the values of `registers` (offset to value), and
+    the status snapshot bits are left open."""
+
+    SEGMENTS = (("status", STATUS_LEN), ("access", ACCESS_LEN), ("diag", 186))
+
+    def __init__(self, idcode, ijtag_code=0b0100, registers=None):
+        super().__init__(4, idcode, dr_len=1, dr_code=ijtag_code)
+        self.bench_model = False
+        self.registers = registers if registers is not None else {}
+        self.cycles = 0
+        self.sibs = [0, 0, 0]
+        self.busy_until = None
+        self.acc_err = None
+        self.acc_addr = None
+        self.acc_data = None
+        self.layout = None
+
+    def reset(self):
+        super().reset()
+        self.sibs = [0, 0, 0]
+        self.busy_until = None
+
+    def network_layout(self):
+        layout, position = {}, 0
+        for sib, (name, length) in zip(self.sibs, self.SEGMENTS):
+            layout["sib_" + name] = position
+            position += 1
+            if sib:
+                layout[name] = position
+                position += length
+        layout["length"] = position
+        return layout
+
+    def busy(self):
+        return self.busy_until is not None and self.cycles < self.busy_until
+
+    def capture_network(self):
+        self.layout = self.network_layout()
+        bits = []
+        for sib, (name, length) in zip(self.sibs, self.SEGMENTS):
+            bits.append(sib)
+            if not sib:
+                continue
+            if name == "status":
+                segment = [None] * length
+                segment[ST_BUSY] = None if self.busy() else 0
+                segment[ST_TARGET_READY] = 1
+                segment[ST_ACC_ERR] = None if self.busy() else self.acc_err
+            elif name == "access":
+                segment = [None if self.busy() else 0, None if self.busy() else self.acc_err]
+                segment += ([None] * 10 if self.acc_addr is None
+                            else bits_of(self.acc_addr >> 2, 10))
+                if self.busy() or self.acc_data is None:
+                    segment += [None] * 32
+                else:
+                    value, care = self.acc_data if isinstance(self.acc_data, tuple) \
+                        else (self.acc_data, 0xFFFF_FFFF)
+                    segment += [b if care >> i & 1 else None
+                                for i, b in enumerate(bits_of(value, 32))]
+            else:
+                segment = [None] * length
+            bits += segment
+        return bits
+
+    def update_network(self):
+        bits = self.dr_shift
+        if "access" in self.layout:
+            segment = bits[self.layout["access"]:self.layout["access"] + ACCESS_LEN]
+            if segment[0]:
+                if self.busy() or segment[1] is None or value_of(segment[2:12]) is None:
+                    raise ModelError("memory BIST access launched with open bits or while busy")
+                addr = value_of(segment[2:12]) << 2
+                if segment[1]:
+                    raise ModelError("the model reads the memory BIST only")
+                self.acc_addr = addr
+                self.busy_until = self.cycles + SETTLE
+                self.acc_err = int(addr not in self.registers)
+                self.acc_data = None if self.acc_err else self.registers[addr]
+        self.sibs = [bits[self.layout["sib_" + name]] for name, _ in self.SEGMENTS]
+
+    def selected(self):
+        code = value_of(self.ir)
+        if code == self.dr_code:
+            return "ijtag"
+        return super().selected()
+
+    def rise(self, tms, tdi):
+        if self.trst_n and self.selected() == "ijtag":
+            state = self.state
+            if state == CAPTURE_DR:
+                self.dr_shift = self.capture_network()
+                self.state = NEXT[state][tms]
+                return
+            if state == SHIFT_DR:
+                self.dr_shift = shift_in(self.dr_shift, tdi)
+                self.state = NEXT[state][tms]
+                return
+            if state == UPDATE_DR:
+                self.update_network()
+                self.state = NEXT[state][tms]
+                return
+        if self.trst_n and self.state == TLR:
+            self.sibs = [0, 0, 0]
+        super().rise(tms, tdi)
+
+    def fall(self):
+        self.cycles += 1
+        if self.trst_n and self.state == SHIFT_DR and self.selected() == "ijtag":
+            self.out = self.dr_shift[0]
+        else:
+            super().fall()
+
+    def chain_length(self):
+        if self.selected() == "ijtag":
+            return self.network_layout()["length"]
+        return super().chain_length()
+
+    def network_bits(self, sibs, access=None):
+        """Shift-in bits of the SIB network as its SIBs stand now."""
+        layout = self.network_layout()
+        bits = []
+        for sib, (name, length) in zip(sibs, self.SEGMENTS):
+            bits.append(sib)
+            if name in layout:
+                bits += access if name == "access" and access is not None else [0] * length
+        return bits
 
 
 class Registers:
@@ -526,8 +659,12 @@ class Hub:
                             for d in self.path_devices())
 
 
+def bench_model(device):
+    return isinstance(device, PortTap) and device.bench_model
+
+
 def state_char(device):
-    return f"{device.state:x}" if isinstance(device, PortTap) else "-"
+    return f"{device.state:x}" if bench_model(device) else "-"
 
 
 class Session:
@@ -550,7 +687,7 @@ class Session:
 
     def slot_ir(self, hub, port):
         device = self.hubs[hub].ports[port]
-        return str(device.ir_len) if isinstance(device, PortTap) else "-"
+        return str(device.ir_len) if bench_model(device) else "-"
 
     # one TCK cycle, returning the TDO that the host sees at its rising edge
     def cycle(self, tms, tdi=0, pulse=None):
@@ -651,17 +788,19 @@ class Session:
     def clk_wait(self, cycles):
         self.lines.append(f"K {cycles}")
 
-    def apb_write(self, addr, data):
+    def apb_write(self, addr, data, hub=0):
         self.clk_wait(16)
-        self.lines.append(f"W {addr:x} {data:08x}")
-        self.root.registers.write(addr, data)
+        self.lines.append(f"W {hub} {addr:x} {data:08x}")
+        self.hubs[hub].registers.write(addr, data)
         # the snapshot follows only with TCK running
-        self.root.repair_changed = self.root.cycles
+        self.hubs[hub].repair_changed = self.hubs[hub].cycles
 
-    def apb_read(self, addr, mask=0xFFFF_FFFF):
+    def apb_read(self, addr, mask=0xFFFF_FFFF, hub=0, value=None):
+        """An APB read expecting the model's value, or the given one."""
         self.clk_wait(16)
-        value, _ = self.root.registers.read(addr)
-        self.lines.append(f"Q {addr:x} {value & mask:08x} {mask:08x}")
+        if value is None:
+            value, _ = self.hubs[hub].registers.read(addr)
+        self.lines.append(f"Q {hub} {addr:x} {value & mask:08x} {mask:08x}")
         return value
 
     def select(self, code, codes=None):
@@ -681,6 +820,19 @@ class Session:
             return pick(self.scan_dr(bits), spans)
         bits, spans = compose(self.root, [0], {child: (own, {})})
         return pick(self.scan_dr(bits), spans, child, "own")
+
+    # repair side of the system testbench
+    def apb_poll(self, addr, value, mask, limit, hub=0):
+        self.lines.append(f"U {hub} {addr:x} {value & mask:08x} {mask:08x} {limit}")
+
+    def engine_reset(self, level):
+        self.lines.append(f"G {level}")
+
+    def wait_mem_ready(self, limit):
+        self.lines.append(f"M {limit}")
+
+    def fuse_word(self, word, value):
+        self.lines.append(f"F {word} {value:08x}")
 
     def text(self):
         return "\n".join(self.lines + ["E", ""])

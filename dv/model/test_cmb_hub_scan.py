@@ -259,6 +259,34 @@ def child_two_levels():
 
 
 @case
+def ijtag_access_two_levels():
+    mbist = hs.IjtagTap(0x1CB0_0001, registers={0x000: 0x434D_4201, 0x480: (0x1, 0x7)})
+    child = hs.Hub(neng=2, nchild=1, idcode=0x1CB2_1001, ports=[mbist] + ports((7, 4, 5, 6)),
+                   name="child")
+    root = hs.Hub(neng=2, nchild=1, ports=ports((4, 5, 3, 6)) + [child])
+    s = start(root, [root, child])
+    link(s, root, {4})
+    s.idle(1)
+    s.select(0xF, {4: (hs.IR_HUBNET, {})})
+    s.hubnet({0}, child=4)
+    s.idle(1)
+    s.select(0xF, {4: (0xF, {0: 0b0100})})
+    expect(mbist.chain_length(), 3, "SIB network with the SIBs closed")
+    s.scan_dr(hs.compose(root, [0], {4: ([0], {0: mbist.network_bits([0, 1, 0])})})[0])
+    expect(mbist.chain_length(), 47, "access segment open")
+    bits = mbist.network_bits([0, 1, 0], hs.access_bits(1, 0, 0x480))
+    s.scan_dr(hs.compose(root, [0], {4: ([0], {0: bits})})[0])
+    s.idle(hs.SETTLE)
+    bits, spans = hs.compose(root, [0], {4: ([0], {0: mbist.network_bits([0, 0, 0])})})
+    out = hs.pick(s.scan_dr(bits), spans, 4, 0)
+    segment = out[mbist.layout["access"]:mbist.layout["access"] + hs.ACCESS_LEN]
+    expect(segment[:2], [0, 0], "BUSY and ACC_ERR")
+    expect(segment[12:15], [1, 0, 0], "cared bits")
+    expect(segment[15:20], [None] * 5, "open bits")
+    expect(mbist.chain_length(), 3, "closed again")
+
+
+@case
 def vector_lines():
     hub = small_hub()
     s = start(hub)
