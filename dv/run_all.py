@@ -69,6 +69,8 @@ def suites(args):
         ("hub jtag verilator", [sys.executable, "dv/run_hub_jtag_tests.py", "--sim", "verilator",
                                 "--verilator", vl, "--build", f"{build}/hub_jtag_vl", "--jobs",
                                 jobs]),
+        ("hub openocd", [sys.executable, "dv/run_hub_openocd.py", "--verilator", vl, "--build",
+                         f"{build}/hub_openocd", "--jobs", jobs, "--build-timeout", "1800"]),
         ("hub model", [sys.executable, "dv/model/test_cmb_hub_model.py"]),
         ("hub scan model", [sys.executable, "dv/model/test_cmb_hub_scan.py"]),
     ]
