@@ -77,9 +77,9 @@ with ``cmb_top`` and its own TAP on port 0.
 Tests
 -----
 
-The cases live in ``dv/tests/cases/hub``, one file a case, grouped by the
-first word after ``hub_``. A case runs on the default configuration unless it
-names the small one.
+The cases live in ``dv/tests/cases/hub``, one file a case, and the OpenOCD
+test in ``dv/jtag``. A case runs on the default configuration unless it names
+the small one.
 
 .. table::
 
@@ -90,8 +90,30 @@ names the small one.
                                                                       engine requesting at once
                                  ``hub_load_small_engines_early``     small, engines that request before the load
                                                                       and long after it
-   2     JTAG
-   3     hierarchy
+   2     JTAG                    ``hub_jtag_host_registers``          IDCODE at reset, BYPASS for other codes, HUBNET
+                                                                      with both SIBs closed, a Pause-DR mid-scan
+                                 ``hub_jtag_link_subsets``            IR capture, IDCODEs and data registers of
+                                                                      subsets of linked ports, LINK as captured
+                                 ``hub_jtag_link_states``             pending links held through every other state
+                                                                      and taken at the first falling edge in
+                                                                      Run-Test/Idle, dropped by Test-Logic-Reset
+                                 ``hub_jtag_link_refused``            a port without power good refused, power good
+                                                                      rising one edge too late and in time, a fall
+                                                                      that meets the link
+                                 ``hub_jtag_power_good_short``        a 3 ns power-good pulse with TCK running, on a
+                                                                      linked port, a parked port and mid-scan
+                                 ``hub_jtag_power_good_stopped``      a 3 ns pulse and a longer low with TCK stopped
+                                 ``hub_jtag_reset_tms``               Test-Logic-Reset by TMS from several states
+                                 ``hub_jtag_reset_trst``              TRST mid-scan, in Shift-IR and before
+                                                                      Run-Test/Idle
+                                 ``hub_jtag_access_root``             register accesses through the access segment,
+                                                                      the status segment, a refused access
+   3     hierarchy               ``hub_jtag_child_idcodes``           IDCODEs and data registers two levels deep,
+                                                                      the root's reset reaching the child's ports
+                                 ``hub_jtag_child_access``            the child's registers through both access
+                                                                      segments
+                                 ``hub_jtag_child_power_good``        a pulse on a child port, and the child hub
+                                                                      losing power good with TCK stopped
    4     records                 ``hub_records_classes``              small, every pair class, each reason for a
                                                                       bad pair, read errors on each word of a pair
                                  ``hub_records_cut``                  small, a record cut after each program step,
@@ -144,22 +166,27 @@ names the small one.
    11    system
    12    memory BIST POST        ``hub_post_mbist_seven_engines``     the memory BIST's POST fed by the hub beside
                                                                       seven engine models, then a collect over it
-   13    OpenOCD
+   13    OpenOCD                 ``hub_openocd``                      OpenOCD over ``remote_bitbang`` links a port
+                                                                      through HUBNET and reads its IDCODE and the
+                                                                      hub's
    14    outputs after reset     ``hub_xcheck_outputs_known``         every output known in every cycle under
                                                                       traffic of every kind
                                  ``hub_xcheck_random_start``          every register at its reset value after a
                                                                       start from random flop values
    ===== ======================= ==================================== ==============================================
 
-Groups 2, 3, 11 and 13 have no committed case yet. Group 2 must cover the
-scan path and IR and DR lengths, every link rule of the section "Link rules",
-the HUBNET register with both SIBs, the status and access segments, and the
-TCK flags. Group 3 places a child hub behind a port of the root hub. Group 11
-connects a root hub, a child hub, ``cmb_top_small`` and the logic BIST at its
-small configuration, reads the IDCODEs through two levels, reads a memory
-BIST register through its access segment, and collects, programs and serves
-back a field repair across an engine reset. Group 13 links a port through the
-hub from OpenOCD over ``remote_bitbang`` and reads its IDCODE.
+The JTAG and hierarchy cases run on ``dv/tb/tb_hub_jtag.sv``, the latter
+with ``HUB_CHILD`` defined, which places a second hub behind the root's child
+port. The scan model builds their TMS and TDI vectors with the expected TDO,
+and ``port_ready_i`` pulses are placed in time, with TCK running or stopped.
+The OpenOCD test builds ``dv/jtag/tb_hub_ocd.sv`` under Verilator and drives
+it from ``dv/jtag/hub_test.tcl``.
+
+Group 11 has no committed case yet. It connects a root hub, a child hub,
+``cmb_top_small`` and the logic BIST at its small configuration, reads the
+IDCODEs through two levels, reads a memory BIST register through its access
+segment, and collects, programs and serves back a field repair across an
+engine reset.
 
 Budgets
 -------
@@ -190,8 +217,10 @@ case.
    clock                         480 MHz at the slow corner                   synthesis                        ``make synth``
    ============================= ============================================ ================================ ============
 
-The store window bound (a write answered within 24 cycles) and the scan path
-lengths are not measured by a committed case.
+The store window bound (a write answered within 24 cycles) is not measured by
+a committed case. The IR and DR lengths of the scan path are compared bit by
+bit with the scan model in ``hub_jtag_link_subsets`` and
+``hub_jtag_child_idcodes`` and are not printed as figures.
 
 Cover points
 ------------
@@ -203,17 +232,17 @@ Each of the following must be seen in a passing suite.
    ========================== ============================================================ ===================================
    cover point                rule                                                         case
    ========================== ============================================================ ===================================
-   ``link_rti``               pending links take effect at a falling edge of TCK in        group 2
+   ``link_rti``               pending links take effect at a falling edge of TCK in        ``hub_jtag_link_states``
                               Run-Test/Idle
-   ``link_refused``           a pending port with power good low is refused                group 2
-   ``link_lost_running``      power good of a linked port low for less than one TCK        group 2
+   ``link_refused``           a pending port with power good low is refused                ``hub_jtag_link_refused``
+   ``link_lost_running``      power good of a linked port low for less than one TCK        ``hub_jtag_power_good_short``
                               period, TCK running
-   ``link_lost_stopped``      power good of a linked port pulsed low with TCK stopped      group 2
-   ``link_meet_fall``         a link update and a power-good fall in one TCK cycle         group 2
-   ``link_tlr_tms``           Test-Logic-Reset reached by TMS parks every port             group 2
-   ``link_trst_scan``         TRST during a scan through linked ports                      group 2
-   ``flag_capture_edge``      a TCK flag set in the cycle of its capture is kept           group 2
-   ``child_link``             a port of a child hub linked through the root                group 3
+   ``link_lost_stopped``      power good of a linked port pulsed low with TCK stopped      ``hub_jtag_power_good_stopped``
+   ``link_meet_fall``         a link update and a power-good fall in one TCK cycle         ``hub_jtag_link_refused``
+   ``link_tlr_tms``           Test-Logic-Reset reached by TMS parks every port             ``hub_jtag_reset_tms``
+   ``link_trst_scan``         TRST during a scan through linked ports                      ``hub_jtag_reset_trst``
+   ``flag_capture_edge``      a TCK flag set in the cycle of its capture is kept           none yet
+   ``child_link``             a port of a child hub linked through the root                ``hub_jtag_child_idcodes``
    ``load_class``             a blank, a void, a valid and a bad pair in one load          ``hub_records_classes``
    ``load_bad_reason``        a bad pair for each reason: marker, reserved bits, CRC,      ``hub_records_classes``
                               engine, macro, read error
@@ -248,7 +277,8 @@ Each of the following must be seen in a passing suite.
    ``window_clean``           a window write that leaves DIRTY clear                       ``hub_regs_restore_one_repair``
    ``window_parity``          a window read and a window write of a word with a parity     ``hub_regs_events_irq``
                               error
-   ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals``, group 2
+   ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals``,
+                                                                                           ``hub_jtag_access_root``
    ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none yet
    ``event_clear_raise``      an event raised in the cycle of the write that clears it     none yet
    ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    ``hub_reset_rst_mid_traffic``,
@@ -259,8 +289,8 @@ Each of the following must be seen in a passing suite.
                                                                                            ``hub_reset_trst_mid_traffic``
    ========================== ============================================================ ===================================
 
-A point that names a group waits for that group's cases, and one marked none
-yet has no case that aims at it. No cover property records these points yet,
+A point marked none yet has no case that aims at it, and the bridge side of
+``refuse_rule`` is hit only by an unmapped offset. No cover property records these points yet,
 so a passing suite does not show them.
 
 Review cases
@@ -274,8 +304,9 @@ named here.
    ====== ================================================================ ==================================
    row    case                                                             test
    ====== ================================================================ ==================================
-   HR-01  power good of a linked port low for less than a TCK period and   group 2 (the model's self-check
-          while TCK is stopped                                             ``power_good_pulse`` only)
+   HR-01  power good of a linked port low for less than a TCK period and   ``hub_jtag_power_good_short``,
+          while TCK is stopped                                             ``hub_jtag_power_good_stopped``,
+                                                                           ``hub_jtag_child_power_good``
    HR-02  read errors on the pair after the last record in one load and    ``hub_records_error_end``
           not the next, then two PROGRAMs of one macro
    HR-03  record images cut at each program step, one with a repair word   ``hub_records_cut``,
@@ -298,6 +329,20 @@ parallel::
 ``CMD`` and ``OPTIONS`` are the simulator's command template and its random
 start options, taken from the make variables of the tool folder. Cases are
 named on the command line to run a subset, and the runner closes with ``N
-passed, M failed``. ``make test`` runs the hub's cases under both simulators
-(suites ``hub sim`` and ``hub verilator``) and the two model self-checks
-(``hub model`` and ``hub scan model``) beside the other blocks' suites.
+passed, M failed``. ``python3 dv/run_hub_jtag_tests.py`` runs the JTAG, hierarchy and system
+cases the same way, and ``python3 dv/run_hub_openocd.py`` the OpenOCD test.
+``make test`` runs them beside the other blocks' suites.
+
+.. table::
+
+   ====================== ============================================================
+   suite of ``make test`` content
+   ====================== ============================================================
+   ``hub sim``            top-level and POST cases, simulator of record
+   ``hub verilator``      top-level and POST cases, Verilator
+   ``hub jtag sim``       JTAG, hierarchy and system cases, simulator of record
+   ``hub jtag verilator`` JTAG, hierarchy and system cases, Verilator
+   ``hub openocd``        the OpenOCD test, Verilator
+   ``hub model``          the reference model's self-checks
+   ``hub scan model``     the scan model's self-checks
+   ====================== ============================================================
