@@ -226,8 +226,11 @@ reads and writes through the bridge, a four-phase handshake built on
 engine domain as one snapshot, and a third carries the diagnostic capture
 on request. The engine half of the bridge acts on the rising edge of a
 request only and, after its own reset, waits to see the request low before
-it takes a new one. Target-ready crosses through two TCK flops that only
-``trst_ni`` resets.
+it takes a new one. This holds for the accesses and both snapshots, and the
+TCK half drops a pending snapshot request while target-ready is low, so that
+a short ``rst_ni`` pulse can neither change a held word under the copy nor
+leave a request unanswered. Target-ready crosses through two TCK flops that
+only ``trst_ni`` resets.
 
 The register file serves the APB slave and the bridge. An APB access takes
 one wait state. When both meet in one cycle the APB access goes first.

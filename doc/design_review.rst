@@ -11,7 +11,9 @@ reading of the landed RTL against the specification, rows R-33 to R-40
 from a review of the repair flow, quiesce handshake and scheduling
 specification, rows R-41 to R-45 from a reading of the landed RTL and its
 tests before the release, and rows R-46 to R-49 from a review of the
-specification changes that those rows brought.
+specification changes that those rows brought. Row R-50 comes from a logic
+BIST test after the release, whose ``rst_ni`` pulses set off the bridge's own
+assertion.
 
 .. list-table::
    :header-rows: 1
@@ -461,6 +463,17 @@ specification changes that those rows brought.
      - Each is now given in the specification and matches the RTL.
      - ``tb_fault``, ``tb_repair``, ``tb_tt``; no top-level test places two
        results on different streams in one cycle
+   * - R-50
+     - An ``rst_ni`` pulse shorter than the synchronizer round trip meets a
+       status snapshot in flight. The engine half loads its hold register
+       again for a request that was high before the reset, while the TCK half
+       copies the register on an acknowledge given before the reset, so bits
+       10:3 of the status segment can mix two cycles.
+     - medium
+     - The engine half loads a status or diagnostic snapshot only for a
+       request seen low since its reset. The TCK half drops a pending
+       snapshot request while target-ready is low and raises none then.
+     - ``reset_status_snapshot``, ``bridge:reset``
 
 Logic BIST controller
 ---------------------

@@ -1179,5 +1179,14 @@ synchronized value gates a launch, BUSY and the abort. When it falls while an
 access is in flight, the access is aborted: BUSY clears, ACC_ERR is set and
 the request falls.
 
+The status and diagnostic snapshots keep the same rules. After ``rst_ni`` the
+engine half loads a snapshot only for a request that it has seen low since its
+reset, and while target-ready is low the TCK half drops a pending snapshot
+request. A dropped diagnostic request stays pending, with DIAG_PENDING set,
+and is raised again once the link is back. The held word therefore never
+changes while the TCK half copies it, whatever the length and place of an
+``rst_ni`` pulse, and bits 3 to 10 of the status segment keep the last copy
+until the first snapshot after the reset arrives.
+
 Reading one fail over the TAP takes one IR scan (IJTAG), one DR scan to open
 SIB diag, one to request the snapshot and one to shift it out.

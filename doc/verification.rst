@@ -398,6 +398,16 @@ Tests
                              APB and a TAP access in the first cycle after it
    ``reset_tap_traffic``     ``trst_ni`` with a run, APB reads and engine
                              traffic going on, a TAP access right after it
+   ``reset_status_snapshot`` reduced configuration, status scans running
+                             without a break at TCK half periods of 2.5 and
+                             10 ns, two ``rst_ni`` pulses of each width from
+                             1 to 8 cycles at each offset from 0 to 23 and 0
+                             to 63 cycles after a load of the status hold
+                             register (past the load period of 19 and 58
+                             cycles), a stopped run with five status bits set
+                             before each pair: every capture of bits 10:3 was
+                             held by the register file in one of the last 400
+                             cycles, and the bridge's assertions stay quiet
    ``repair_post``           stuck rows on a history and a Huffman macro
                              repaired by POST before ``mem_ready_o``,
                              ``REPAIR``, ``ORIGIN`` and ``ANA``, engine
@@ -781,14 +791,18 @@ to the depth given.
                             included: within 54 cycles                     k = 60
    ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24     25 s,
    ``tt:cover_clean``                                                      steps                 3 s
-   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    28 s
+   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    33 s
                             launch with its fields, at most once, the
                             response taken is its own, every crossing
                             word is stable while it is taken, and a
                             status snapshot keeps RUN_DONE and RUN_FAIL
                             of one cycle
+   ``bridge:reset``         the same with ``rst_ni`` pulses of any length  abc pdr, unbounded    43 s
+                            at any engine edge: no hold register loads
+                            while the TCK half may copy it or since the
+                            last TCK edge before the copy
    ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded    461 s
-   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      11 s
+   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      19 s
    ======================== ============================================== ===================== ======
 
 The CPU times were taken from runs on a shared 8-core machine with a load
@@ -808,16 +822,21 @@ holds the last engine write from W1 on. The induction depth of
 The bridge proofs assume that each reset lasts at least three edges of both
 clocks with eight quiet edges of both clocks before the next reset, that
 neither clock runs more than two edges while the other stands, and no
-metastability. ``bridge:live`` answers every engine request in the cycle
-after it is raised. Its harness is the full one. On the shared machine the
-proof took 469 s of wall time without the anytime schedule and 1,545 s with
-it, and with the schedule it had taken 833 s on an idle machine. Cuts of the
-harness were tried first and none proved faster: the live task without the
-safety assertions (which ``bridge:safety`` proves with the answer and both
-clocks free), with a 5-bit age bounded at 24 edges, and TCK never running two
-edges without an engine clock edge with a bound of 16 edges. k-induction
-fails on steps in which no clock moves. A cover run reached an age of 22 TCK
-edges and no more within 80 steps.
+metastability. ``bridge:reset`` drops the first assumption for ``rst_ni``,
+which after its first release falls and rises at any edge of ``clk_i``, so
+that pulses of one cycle and pulses in the middle of the resynchronization
+after the previous one are covered. On the bridge before the snapshot
+handshake was made to arm on a request seen low, the same task gave a
+counterexample of 57 steps. ``bridge:live`` answers every engine request in
+the cycle after it is raised. Its harness is the full one. On the shared
+machine the proof took 469 s of wall time without the anytime schedule and
+1,545 s with it, and with the schedule it had taken 833 s on an idle machine.
+Cuts of the harness were tried first and none proved faster: the live task
+without the safety assertions (which ``bridge:safety`` proves with the answer
+and both clocks free), with a 5-bit age bounded at 24 edges, and TCK never
+running two edges without an engine clock edge with a bound of 16 edges.
+k-induction fails on steps in which no clock moves. A cover run reached an age
+of 22 TCK edges and no more within 80 steps.
 
 Coverage
 --------

@@ -80,8 +80,10 @@ module cmb_bridge #(
   logic         [   REG_ADDR_W-1:0] eng_addr_q;
   logic         [             31:0] eng_wdata_q;
   cmb_bus_rsp_t                     eng_rsp_q;
+  logic                             eng_snap_armed_q;
   logic                             eng_snap_ack_q;
   logic         [SNAP_MSB:SNAP_LSB] eng_status_hold_q;
+  logic                             eng_diag_armed_q;
   logic                             eng_diag_ack_q;
   logic         [       DIAG_W-1:0] eng_diag_hold_q;
 
@@ -110,12 +112,12 @@ module cmb_bridge #(
       .q_o   ({diag_ack_sync, snap_ack_sync, seen_sync, ack_sync, ready_sync})
   );
 
-  // the request resets to 1 so that the engine half ignores a request that was
+  // the requests reset to 1 so that the engine half ignores a request that was
   // already high when its reset ended, and the ready echo to 1 so that ready
   // waits for the tck half to have seen it low
   cmb_sync #(
       .WIDTH(5),
-      .RESET_VALUE(5'b10011)
+      .RESET_VALUE(5'b11111)
   ) u_sync_clk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -194,11 +196,15 @@ module cmb_bridge #(
   assign target_ready_o = ready_sync;
 
   // status snapshot, tck half
+  // A request pending while target-ready is low is dropped, because the engine
+  // half will not answer a request that was already high when its reset ended.
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
       snap_req_q <= 1'b0;
       snap_valid_q <= 1'b0;
       status_q <= '0;
+    end else if (!ready_sync) begin
+      snap_req_q <= 1'b0;
     end else if (snap_req_q && snap_ack_sync) begin
       snap_req_q <= 1'b0;
       snap_valid_q <= 1'b1;
@@ -215,11 +221,14 @@ module cmb_bridge #(
   end
 
   // diagnostic snapshot, tck half
+  // a request dropped by an engine reset stays wanted and is raised again on the next link
   logic diag_copy;
+  logic diag_drop;
   logic diag_start;
 
-  assign diag_copy  = diag_req_q & diag_ack_sync;
-  assign diag_start = link_up & diag_want_q & ~diag_req_q & ~diag_ack_sync;
+  assign diag_copy  = diag_req_q & diag_ack_sync & ready_sync;
+  assign diag_drop  = diag_req_q & ~ready_sync;
+  assign diag_start = link_up & ready_sync & diag_want_q & ~diag_req_q & ~diag_ack_sync;
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
@@ -227,10 +236,10 @@ module cmb_bridge #(
       diag_req_q <= 1'b0;
       diag_q <= '0;
     end else begin
-      if (diag_req_i) diag_want_q <= 1'b1;
+      if (diag_req_i || diag_drop) diag_want_q <= 1'b1;
       else if (diag_start) diag_want_q <= 1'b0;
 
-      if (diag_copy) diag_req_q <= 1'b0;
+      if (diag_copy || diag_drop) diag_req_q <= 1'b0;
       else if (diag_start) diag_req_q <= 1'b1;
 
       if (diag_copy) diag_q <= eng_diag_hold_q;
@@ -320,19 +329,30 @@ module cmb_bridge #(
   end
 
   // snapshots, engine half
+  // A hold register loads only for a request seen low since the last load or
+  // reset. After a short rst_ni the tck half can still copy on an acknowledge
+  // given before it, so a reload then would change the word under the copy.
   logic eng_snap_load;
   logic eng_diag_load;
 
-  assign eng_snap_load = eng_ready_q & eng_snap_req_sync & ~eng_snap_ack_q;
-  assign eng_diag_load = eng_ready_q & eng_diag_req_sync & ~eng_diag_ack_q;
+  assign eng_snap_load = eng_ready_q & eng_snap_req_sync & eng_snap_armed_q & ~eng_snap_ack_q;
+  assign eng_diag_load = eng_ready_q & eng_diag_req_sync & eng_diag_armed_q & ~eng_diag_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      eng_snap_armed_q <= 1'b0;
       eng_snap_ack_q <= 1'b0;
+      eng_diag_armed_q <= 1'b0;
       eng_diag_ack_q <= 1'b0;
     end else begin
+      if (eng_snap_load) eng_snap_armed_q <= 1'b0;
+      else if (!eng_snap_req_sync) eng_snap_armed_q <= 1'b1;
+
       if (eng_snap_load) eng_snap_ack_q <= 1'b1;
       else if (!eng_snap_req_sync) eng_snap_ack_q <= 1'b0;
+
+      if (eng_diag_load) eng_diag_armed_q <= 1'b0;
+      else if (!eng_diag_req_sync) eng_diag_armed_q <= 1'b1;
 
       if (eng_diag_load) eng_diag_ack_q <= 1'b1;
       else if (!eng_diag_req_sync) eng_diag_ack_q <= 1'b0;
@@ -377,6 +397,13 @@ module cmb_bridge #(
   assert property (@(posedge tck_i) disable iff (!trst_ni) diag_req_q && diag_ack_sync |-> $stable(
       eng_diag_hold_q
   ));
+  assert property (@(posedge tck_i) disable iff (!trst_ni) $rose(
+      snap_req_q
+  ) || $rose(
+      diag_req_q
+  ) |-> $past(
+      ready_sync
+  ));
   assert property (@(posedge tck_i) disable iff (!trst_ni) respond |-> $stable(eng_rsp_q));
 
   // engine half
@@ -394,6 +421,16 @@ module cmb_bridge #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    eng_snap_ack_q |=> !eng_snap_ack_q || $stable(
       eng_status_hold_q
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(eng_snap_armed_q && eng_snap_ack_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(eng_diag_armed_q && eng_diag_ack_q));
+
+  // no load while the tck half may copy, whatever reset came between
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_snap_load |-> !(
+      snap_req_q && snap_ack_sync
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eng_diag_load |-> !(
+      diag_req_q && diag_ack_sync
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    eng_diag_ack_q |=> !eng_diag_ack_q || $stable(

@@ -36,11 +36,22 @@ module bridge_fv (
 
   assign quiet = (32'(tck_quiet) >= QUIET_EDGES) && (32'(clk_quiet) >= QUIET_EDGES);
 
+  // with SHORT_RESET, rst_ni falls and rises at any engine edge after its first release
+`ifdef SHORT_RESET
+  localparam bit SHORT_RESETS = 1'b1;
+`else
+  localparam bit SHORT_RESETS = 1'b0;
+`endif
+  logic rst_released = 1'b0;
+
   always_ff @(posedge clk_i) begin
     clk_quiet <= (!rst_ni || !trst_ni) ? 4'd0 : (clk_quiet == 4'hF) ? clk_quiet : clk_quiet + 4'd1;
     rst_clk_edges <= rst_ni ? 2'd0 : (rst_clk_edges == 2'd3) ? rst_clk_edges : rst_clk_edges + 2'd1;
     trst_clk_edges <= trst_ni ? 2'd0 : (trst_clk_edges == 2'd3) ? trst_clk_edges : trst_clk_edges + 2'd1;
-    if (!rst_ni) begin
+    if (rst_ni) rst_released <= 1'b1;
+    if (SHORT_RESETS && rst_released) begin
+      rst_ni <= rst_free;
+    end else if (!rst_ni) begin
       rst_ni <= rst_free && 32'(rst_clk_edges) >= RESET_EDGES && 32'(rst_tck_edges) >= RESET_EDGES;
     end else begin
       rst_ni <= !(!rst_free && quiet);
@@ -181,7 +192,7 @@ module bridge_fv (
     if (trst_ni && u_dut.snap_req_q && u_dut.snap_ack_sync) begin
       assert (!(rst_ni && u_dut.eng_snap_load) && hold_toggle == hold_seen);
     end
-    if (trst_ni && u_dut.diag_copy) begin
+    if (trst_ni && u_dut.diag_req_q && u_dut.diag_ack_sync) begin
       assert (!(rst_ni && u_dut.eng_diag_load) && diag_toggle == diag_seen);
     end
     if (trst_ni && u_dut.respond) begin
