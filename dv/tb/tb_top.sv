@@ -315,6 +315,34 @@ module tb_top;
 
   always @(negedge rst_n) reset_count++;
 
+  // status scans over the TAP against the last cycle in which the register
+  // file held each value of status bits 10:3
+  longint status_held_at[256];
+  bit snap_scan_on;
+  bit snap_scan_busy;
+  int unsigned snap_scans;
+  longint snap_age_max;
+  int unsigned snap_loads;
+  longint snap_load_at;
+  int unsigned snap_load_resets;
+  longint snap_period;
+  int unsigned snap_offset_max;
+
+`ifndef CMB_NETLIST
+  always @(posedge clk) begin
+    status_held_at[dut.status_word[10:3]] = cycle;
+    if (rst_n === 1'b1 && dut.u_access.u_bridge.eng_snap_load === 1'b1) begin
+      if (snap_loads > 0 && snap_load_resets == reset_count &&
+          cycle - snap_load_at > snap_period) begin
+        snap_period = cycle - snap_load_at;
+      end
+      snap_loads++;
+      snap_load_at = cycle;
+      snap_load_resets = reset_count;
+    end
+  end
+`endif
+
   // an APB write timed to the fall of the quiesce request, run beside the commands
   bit timed_write_busy;
 
@@ -1164,6 +1192,72 @@ module tb_top;
   task automatic background_stop();
     background_on = 1'b0;
     while (background_busy) @(posedge clk);
+  endtask
+
+  // The capture is taken at the TCK edge that leaves Capture-DR, so the
+  // history is copied there and the value checked once shifted out.
+  task automatic snap_scan_loop(int len, logic [255:0] din, int pos, longint window);
+    logic [255:0] dout;
+    longint held_at[256];
+    longint captured_at;
+    logic [7:0] value;
+    snap_scan_busy = 1'b1;
+    while (snap_scan_on) begin
+      u_tap.enter_dr();
+      held_at = status_held_at;
+      captured_at = cycle;
+      for (int i = 0; i < len; i++) u_tap.clock(i == len - 1, din[i], dout[i]);
+      u_tap.leave();
+      value = dout[pos+3+:8];
+      if (dout[pos+12] === 1'b1) begin
+        snap_scans++;
+        if ($isunknown(value) || held_at[value] < 0 || captured_at - held_at[value] > window) begin
+          fail($sformatf("status capture %0d: bits 10:3 %b not held in the last %0d cycles",
+                         snap_scans, value, window));
+        end else if (captured_at - held_at[value] > snap_age_max) begin
+          snap_age_max = captured_at - held_at[value];
+        end
+      end
+    end
+    snap_scan_busy = 1'b0;
+  endtask
+
+  task automatic snap_scan_start(int len, logic [255:0] din, int pos, longint window);
+    snap_scans = 0;
+    snap_age_max = 0;
+    snap_period = 0;
+    snap_offset_max = 0;
+    snap_loads = 0;
+    snap_scan_on = 1'b1;
+    fork
+      snap_scan_loop(len, din, pos, window);
+    join_none
+    #1;
+  endtask
+
+  task automatic snap_scan_stop();
+    snap_scan_on = 1'b0;
+    while (snap_scan_busy) @(posedge clk);
+    $display("status scans checked: %0d, oldest snapshot %0d cycles, load period %0d cycles",
+             snap_scans, snap_age_max, snap_period);
+    $display("reset offsets 0 to %0d", snap_offset_max);
+    if (snap_scans == 0) fail("no status capture with SNAP_VALID set");
+    if (longint'(snap_offset_max) + 1 < snap_period) begin
+      fail($sformatf("reset offsets up to %0d do not cover the load period of %0d cycles",
+                     snap_offset_max, snap_period));
+    end
+  endtask
+
+  // wait for a load of the bridge's status hold register, then offset cycles
+  task automatic snap_wait(int unsigned offset, longint limit);
+    int unsigned loads;
+    longint start;
+    loads = snap_loads;
+    start = cycle;
+    while (snap_loads == loads && cycle - start < limit) @(posedge clk);
+    if (snap_loads == loads) fail($sformatf("no status snapshot loaded within %0d cycles", limit));
+    repeat (offset) @(posedge clk);
+    if (offset > snap_offset_max) snap_offset_max = offset;
   endtask
 
   // rst_ni alone in mid-traffic. A TAP access is launched pre cycles before the
@@ -2166,6 +2260,12 @@ module tb_top;
                          arg[6][0], arg[7][11:0], arg[8][31:0], arg[9][0], arg[10][31:0],
                          arg[11][31:0]);
         end
+        "snapscan":
+        if (read_args(5)) begin
+          if (arg[0][0]) snap_scan_start(int'(arg[1]), arg[2], int'(arg[3]), longint'(arg[4]));
+          else snap_scan_stop();
+        end
+        "snapwait": if (read_args(2)) snap_wait(int'(arg[0]), longint'(arg[1]));
         "rsttt":
         if (read_args(5)) begin
           reset_tt_window(int'(arg[0]), arg[1][31:0], int'(arg[2]), int'(arg[3]), int'(arg[4]),
@@ -2282,6 +2382,12 @@ module tb_top;
     background_busy = 1'b0;
     reset_count = 0;
     timed_write_busy = 1'b0;
+    snap_scan_on = 1'b0;
+    snap_scan_busy = 1'b0;
+    snap_loads = 0;
+    snap_load_at = 0;
+    snap_load_resets = 0;
+    for (int v = 0; v < 256; v++) status_held_at[v] = -1;
     retry_last = '0;
     fault_x_seen = 1'b0;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
