@@ -140,15 +140,15 @@ module cmb_hub_serve
     end
   end
 
-  // answers
+  // answers; an engine in reset in the cycle of its answer has dropped its request
   assign answer = read_q.valid && !read_q.cut && ready_i;
 
   always_comb begin
     for (int unsigned e = 0; e < NENG; e++) begin
-      answer_eng[e]  = answer && (32'(read_q.eng) == e);
-      fuse_ack_o[e]  = answer_eng[e] || (local_ack_q[e] && ready_i);
-      fuse_err_o[e]  = local_ack_q[e] || store_rsp_i.perr;
-      fuse_data_o[e] = (local_ack_q[e] || store_rsp_i.perr) ? '0 : store_rsp_i.rdata;
+      answer_eng[e]  = answer && (32'(read_q.eng) == e) && eng_rst_ni[e];
+      fuse_ack_o[e]  = answer_eng[e] || (local_ack_q[e] && ready_i && eng_rst_ni[e]);
+      fuse_err_o[e]  = fuse_ack_o[e] && (local_ack_q[e] || store_rsp_i.perr);
+      fuse_data_o[e] = (answer_eng[e] && !store_rsp_i.perr) ? store_rsp_i.rdata : '0;
     end
   end
 
@@ -189,7 +189,7 @@ module cmb_hub_serve
 
   for (genvar e = 0; e < NENG; e++) begin : g_eng
     // answers only a request, once, and never across a reset of its engine
-    assert property (fuse_ack_o[e] |-> fuse_req_i[e] && ready_i);
+    assert property (fuse_ack_o[e] |-> fuse_req_i[e] && ready_i && eng_rst_ni[e]);
     assert property (fuse_ack_o[e] |-> taken_q[e] && !cut_q[e]);
     assert property (fuse_ack_o[e] |=> !fuse_ack_o[e]);
     assert property (fuse_ack_o[e] && fuse_err_o[e] |-> fuse_data_o[e] == '0);
