@@ -157,9 +157,10 @@ def main():
     binaries = {}
     if args.sim == "verilator" and tests:
         keys = sorted({build_key(t) for t in tests})
-        with concurrent.futures.ThreadPoolExecutor(max_workers=len(keys)) as pool:
+        workers = max(1, min(len(keys), args.jobs))
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             built = dict(zip(keys, pool.map(
-                lambda k: verilator_build(args, k, max(1, args.jobs // len(keys))), keys)))
+                lambda k: verilator_build(args, k, max(1, args.jobs // workers)), keys)))
         for key, (binary, error) in built.items():
             if error:
                 for test in [t for t in tests if build_key(t) == key]:
