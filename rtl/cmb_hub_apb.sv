@@ -39,26 +39,35 @@ module cmb_hub_apb
     BUS_REFUSE
   } bus_state_e;
 
-  bus_state_e             state_q;
-  logic                   owner_pass_q;
-  logic                   last_pass_q;
-  logic       [ENG_W-1:0] eng_q;
-  logic       [ NENG-1:0] sel_q;
+  bus_state_e            state_q;
+  logic                  owner_pass_q;
+  logic                  last_pass_q;
+  logic       [NENG-1:0] sel_q;
 
   // transfer end
   // A requester shows its next request, or none, in the cycle of its done, so the bus can go
   // from one transfer's last access cycle straight into the next one's setup.
-  logic                   eng_live;
-  logic                   cut;
-  logic                   done;
-  logic                   err;
-  logic       [     31:0] rdata;
+  logic                  eng_live;
+  logic                  cut;
+  logic                  done;
+  logic                  err;
+  logic       [    31:0] rdata;
 
-  assign eng_live = eng_rst_ni[eng_q];
+  // the engine's signals are taken through the one-hot select, which is shallower than an index
+  logic       [    31:0] sel_rdata;
+
+  always_comb begin
+    sel_rdata = '0;
+    for (int e = 0; e < NENG; e++) begin
+      if (sel_q[e]) sel_rdata = sel_rdata | prdata_i[e];
+    end
+  end
+
+  assign eng_live = |(sel_q & eng_rst_ni);
   assign cut = (state_q == BUS_SETUP || state_q == BUS_ACCESS) && !eng_live;
-  assign done = cut || state_q == BUS_REFUSE || (state_q == BUS_ACCESS && pready_i[eng_q]);
-  assign err = cut || state_q == BUS_REFUSE || pslverr_i[eng_q];
-  assign rdata = (cut || state_q == BUS_REFUSE) ? '0 : prdata_i[eng_q];
+  assign done = cut || state_q == BUS_REFUSE || (state_q == BUS_ACCESS && |(sel_q & pready_i));
+  assign err = cut || state_q == BUS_REFUSE || |(sel_q & pslverr_i);
+  assign rdata = cut ? '0 : sel_rdata;
 
   always_comb begin
     pass_rsp_o          = '0;
@@ -102,7 +111,6 @@ module cmb_hub_apb
       state_q      <= BUS_IDLE;
       owner_pass_q <= 1'b0;
       last_pass_q  <= 1'b0;
-      eng_q        <= '0;
       sel_q        <= '0;
       penable_o    <= 1'b0;
       pwrite_o     <= 1'b0;
@@ -114,7 +122,6 @@ module cmb_hub_apb
       if (pick) begin
         owner_pass_q <= pick_pass;
         last_pass_q  <= pick_pass;
-        eng_q        <= next_req.eng[ENG_W-1:0];
         penable_o    <= 1'b0;
         pwrite_o     <= next_req.write;
         paddr_o      <= next_req.addr;
@@ -157,6 +164,11 @@ module cmb_hub_apb
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       psel_o != '0 && !penable_o && !done
   ) |-> penable_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pick && next_live |=> psel_o == NENG'(1) << $past(
+      next_req.eng
+  ));
 
   // psel and the transfer stable until the engine answers
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_o != '0 && !done |=> $stable(

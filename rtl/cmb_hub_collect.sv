@@ -270,18 +270,54 @@ module cmb_hub_collect
     end
   end
 
-  // read requests, shown from the next cursor so that one read follows another with no idle
-  // cycle on the bus
+  // read requests
+  // The next read is shown in the cycle of a done, so that one read follows another with no idle
+  // cycle on the bus. Both outcomes of the read are prepared from flops, and the answer only
+  // chooses between them, which keeps the engine's answer a short path into the bus master.
+  function automatic ebus_req_t read_req(cursor_e phase, logic [ENG_IDX_W-1:0] eng,
+                                         logic [MACRO_IDX_W-1:0] macro);
+    ebus_req_t req;
+    req       = '0;
+    req.valid = phase == C_STATUS || phase == C_REPAIR || phase == C_ORIGIN;
+    req.eng   = eng;
+    unique case (phase)
+      C_REPAIR: req.addr = ENG_REPAIR0 + ENG_ADDR_W'({macro, 2'b00});
+      C_ORIGIN: req.addr = ENG_ORIGIN0 + ENG_ADDR_W'({macro, 2'b00});
+      default:  req.addr = ENG_STATUS;
+    endcase
+    return req;
+  endfunction
+
+  ebus_req_t leave_req;
+  ebus_req_t macro_end_req;
+  ebus_req_t good_req;
+  ebus_req_t quiet_req;
+  logic      good;
+
+  assign leave_req = read_req(
+      (!abort_any && next[ENG_IDX_W]) ? C_STATUS : C_END, next[ENG_IDX_W-1:0], '0
+  );
+  assign macro_end_req = (!cut_q && !rst_now && !abort_any && macro_q != LAST_MACRO) ? read_req(
+      C_REPAIR, eng_q, macro_q + MACRO_IDX_W'(1)
+  ) : leave_req;
+
   always_comb begin
-    ebus_req_o       = '0;
-    ebus_req_o.valid = phase_d == C_STATUS || phase_d == C_REPAIR || phase_d == C_ORIGIN;
-    ebus_req_o.eng   = eng_d;
-    unique case (phase_d)
-      C_REPAIR: ebus_req_o.addr = ENG_REPAIR0 + ENG_ADDR_W'({macro_d, 2'b00});
-      C_ORIGIN: ebus_req_o.addr = ENG_ORIGIN0 + ENG_ADDR_W'({macro_d, 2'b00});
-      default:  ebus_req_o.addr = ENG_STATUS;
+    unique case (phase_q)
+      C_STATUS: good_req = read_req(abort_any ? C_END : C_REPAIR, eng_q, '0);
+      C_REPAIR: good_req = read_req(C_ORIGIN, eng_q, macro_q);
+      default:  good_req = data_ready ? macro_end_req : '0;
+    endcase
+    unique case (phase_q)
+      C_IDLE, C_ARM:
+      quiet_req = read_req(go && first[ENG_IDX_W] ? C_STATUS : C_END, first[ENG_IDX_W-1:0], '0);
+      C_WAIT: quiet_req = consume ? macro_end_req : '0;
+      default: quiet_req = read_req(phase_q, eng_q, macro_q);
     endcase
   end
+
+  assign good = !ebus_rsp_i.err && !cut_q && !rst_now &&
+      (phase_q != C_STATUS || ebus_rsp_i.rdata[ENG_STATUS_MEM_READY]);
+  assign ebus_req_o = !ebus_rsp_i.done ? quiet_req : good ? good_req : leave_req;
 
   // read data of the macro
   always_ff @(posedge clk_i) begin
@@ -422,6 +458,15 @@ module cmb_hub_collect
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_write |-> !pending_bit_q && !st_perr_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_req_o.valid |-> 32'(store_req_o.addr) < NWORD);
+
+  // the request is the one of the next cursor
+  ebus_req_t cursor_req;
+
+  assign cursor_req = read_req(phase_d, eng_d, macro_d);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ebus_req_o.valid == cursor_req.valid &&
+                   (!cursor_req.valid || ebus_req_o == cursor_req));
 
   // one read at a time, to an engine of the mask, held until done, in whose cycle the next
   // one shows
