@@ -707,6 +707,8 @@ class Hub:
                     result.aborted = True
                     break
                 engine, macro = divmod(index, MACROS)
+                if self.parity_error(index):
+                    raise ModelError(f"PROGRAM of store word {index} with a parity error")
                 record = Record(engine, macro, self.store[index])
                 failures = 0
                 outcome = None
@@ -901,9 +903,9 @@ class Traffic:
     """Random transactions on the hub's repair side, each emitted through a stimulus
     object t (the testbench's stimulus API) with its expected values from a Hub.
 
-    Words whose parity is flipped are never read or written through the window and
-    never made DIRTY, and PARITY_ERR is left out of the event checks while one of
-    them is in the store, because the specification leaves those outcomes open."""
+    Words whose parity is flipped are never written through the window and never
+    made DIRTY, and PARITY_ERR is left out of the event checks while one of them is
+    in the store, because the specification leaves those outcomes open."""
 
     KINDS = ("load", "reload", "window", "collect", "program", "serve", "refused",
              "registers", "pass", "periodic", "busy")
@@ -995,9 +997,11 @@ class Traffic:
         t.note("window")
         for _ in range(rng.randrange(1, 8)):
             index = rng.randrange(self.cfg.nword)
-            if index in self.corrupted:
-                continue
             engine, macro = divmod(index, MACROS)
+            if index in self.corrupted:
+                value, err = hub.read(STORE(engine, macro))
+                t.read(STORE(engine, macro), value, err=err)
+                continue
             if rng.random() < 0.5:
                 value, err = hub.read(STORE(engine, macro))
                 t.read(STORE(engine, macro), value, err=err)

@@ -373,6 +373,16 @@ def test_fuse_full_on_retry():
     assert hub.dirty[10] and hub.event & hm.EV_FUSE_FULL and not hub.hub_err
 
 
+def test_program_of_a_parity_error_is_not_predicted():
+    hub = dirty_hub(SMALL, [0] * 16, {(0, 1): 5})
+    hub.corrupt(0, 1, data_flip=1)
+    try:
+        hub.program()
+    except hm.ModelError:
+        return
+    assert False, "no ModelError"
+
+
 def test_program_with_nothing_dirty():
     hub = Hub(SMALL)
     hub.event = 0
