@@ -70,6 +70,22 @@ def build(t):
     steps(t, hub, result)
     check(t, hub)
 
+    # ABORT in the first attempt of a record that then fails: the record is written
+    # once more before the command ends
+    t.fuse_never(7, 1)
+    hub.fuse.unblowable[7] = 1
+    dirty(t, hub, {(1, 1): 0x0000_0081})
+    access(t, hub, hm.EVENT, hm.EVENT_MASK)
+    t.fuse_log_clear()
+    t.write(hm.CTRL, hm.PROGRAM)
+    t.wait_output("pg_req", 1, 2_000)
+    t.write(hm.CTRL, hm.ABORT)
+    t.poll(hm.EVENT, hm.EV_PROG_DONE, hm.EV_PROG_DONE, 20_000)
+    result = hub.program(abort_after=1)
+    assert result.voided == [6] and [r[0] for r in result.records] == [8]
+    steps(t, hub, result)
+    check(t, hub)
+
     # the rest, and a reload that serves them
     access(t, hub, hm.EVENT, hm.EVENT_MASK)
     t.fuse_log_clear()
