@@ -219,7 +219,7 @@ def test_fuse_array_freeze():
 
 def test_frozen_program_then_power_loss():
     # a power loss after the body keeps the earlier record; the hub goes on against
-    # a frozen array, fails twice and the next load finds two bad pairs
+    # a frozen array and fails twice, and the next load finds the body as one bad pair
     cfg = SMALL
     hub = dirty_hub(cfg, hm.image_of(cfg, [Record(1, 7, 0x4000_0000)]), {(1, 7): 0x8380_0000})
     hub.fuse.freeze_after = 2
