@@ -325,8 +325,13 @@ module tb;
     if (worst_answer > ANSWER_BOUND) begin
       `MISMATCH($sformatf("answer took %0d cycles", worst_answer));
     end
-    users_on = 4'b1110;
     user_gap_max = 0;
+    bursts(100, "collector and window back to back");
+    if (worst_answer > ANSWER_BOUND) begin
+      `MISMATCH($sformatf("answer took %0d cycles", worst_answer));
+    end
+    // the fuse controller and the collector never run together, so this one is only measured
+    users_on = 4'b1110;
     bursts(40, "three users back to back");
     user_gap_max = 8;
 
