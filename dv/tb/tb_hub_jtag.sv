@@ -416,6 +416,9 @@ module tb_hub_jtag;
 
     // Every reset and power good falls from high, so that each asynchronous
     // reset sees an edge. TCK runs a few cycles in reset with power good low.
+    // A TAP whose TRST comes from a hub may start low with no edge and is then
+    // reset only by TCK, so assertions stay off until that has happened.
+    $assertoff;
     #1;
     trst_n = 1'b0;
     rst_n = 1'b0;
@@ -427,6 +430,7 @@ module tb_hub_jtag;
     end
     port_ready = '1;
     child_ready = '1;
+    $asserton;
     clk_cycles(8);
     rst_n = 1'b1;
     waited = 0;
@@ -510,16 +514,18 @@ module tb_hub_jtag;
           clk_cycles(n);
         end
         "W": begin
+          int hub;
           logic [31:0] addr, data, rdata;
           logic err;
-          void'($fscanf(fd, "%h %h", addr, data));
+          void'($fscanf(fd, "%d %h %h", hub, addr, data));
           apb(1'b1, addr[15:0], data, rdata, err);
           if (err !== 1'b0) report($sformatf("APB write %h of %h: PSLVERR", addr, data));
         end
         "Q": begin
+          int hub;
           logic [31:0] addr, want, mask, rdata;
           logic err;
-          void'($fscanf(fd, "%h %h %h", addr, want, mask));
+          void'($fscanf(fd, "%d %h %h %h", hub, addr, want, mask));
           apb(1'b0, addr[15:0], '0, rdata, err);
           if (err !== 1'b0 || (rdata & mask) !== want)
             report($sformatf("APB read %h: expected %h (mask %h), seen %h, PSLVERR %b", addr,
