@@ -1114,7 +1114,9 @@ module tb_hub_top;
     string path;
     cycle = 0;
     rst_n = 1'b1;
-    trst_start = 1'b1;
+    // A two-state start has no unknown-to-zero edge on trst_ni, so it is given a
+    // fall 1 ps in; a four-state start keeps trst_ni low from time zero.
+    trst_start = $test$plusargs("two_state_start");
     eng_rst_n = '1;
     port_ready = '1;
     port_parked = '1;
