@@ -593,7 +593,7 @@ class Hub:
             if state == TLR:
                 self.pending = [0] * self.nport
                 self.linked = [0] * self.nport
-                self.lost = self.refused = 0
+                before = (0, 0)
                 self.sib_status = self.sib_access = 0
             else:
                 if state == UPDATE_DR and self.ir_code() == IR_HUBNET:

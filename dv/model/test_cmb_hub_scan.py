@@ -287,6 +287,22 @@ def ijtag_access_two_levels():
 
 
 @case
+def reset_clears_flags():
+    hub = small_hub()
+    s = start(hub)
+    link(s, hub, {1}, sib_status=1)
+    s.idle(2)
+    s.pg_pulse(0, 1)
+    s.idle(2)
+    expect(hub.lost, 1, "LINK_LOST")
+    s.tms_reset()
+    expect(hub.lost, 0, "LINK_LOST after Test-Logic-Reset")
+    captured = link(s, hub, set(), sib_status=1)
+    captured = link(s, hub, set(), sib_status=1)
+    expect(hs.hubnet_fields(hub, captured)["status"][hs.ST_LINK_LOST], 0, "not captured")
+
+
+@case
 def vector_lines():
     hub = small_hub()
     s = start(hub)
