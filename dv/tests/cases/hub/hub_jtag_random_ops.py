@@ -63,6 +63,8 @@ def build(s):
     root = s.root
     s.tms_reset()
     for _ in range(OPERATIONS):
+        # a falling edge in Run-Test/Idle first, so the path is settled
+        s.idle(1)
         choice = draw.random()
         if choice < 0.3:
             random_ir(s, draw)
