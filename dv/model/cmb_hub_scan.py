@@ -1,11 +1,3 @@
-"""Scan path and link state of the hub, cycle by cycle in TCK.
-
-A TCK cycle starts at a falling edge, where the host drives TMS and TDI, and
-ends at the rising edge that samples them. Every register bit is 0, 1 or
-None, and None stands for a value that the interface specification leaves
-open (it is masked in the expected TDO).
-"""
-
 (TLR, RTI, SELECT_DR, CAPTURE_DR, SHIFT_DR, EXIT1_DR, PAUSE_DR, EXIT2_DR, UPDATE_DR,
  SELECT_IR, CAPTURE_IR, SHIFT_IR, EXIT1_IR, PAUSE_IR, EXIT2_IR, UPDATE_IR) = range(16)
 
@@ -60,6 +52,8 @@ def bits_of(value, length):
     return [(value >> i) & 1 for i in range(length)]
 
 
+# A register bit is 0, 1 or None, and None stands for a value that the
+# interface specification leaves open. It is masked in the expected TDO.
 def value_of(bits):
     """Integer of a bit list, or None when a bit is open."""
     if any(b is None for b in bits):
@@ -560,6 +554,7 @@ class Hub:
                 self.shift = bits_of(self.idcode, 32)
             elif code == IR_HUBNET:
                 self.shift = self.capture_hubnet()
+                # only a capture that loads the flags clears them
                 if "status" in self.layout:
                     self.lost, self.refused = self.fresh_flags
             else:
@@ -573,6 +568,8 @@ class Hub:
             self.ir = bits_of(IR_IDCODE, IR_LEN)
         self.update_ports()
 
+    # A lost port's pending bit is cleared too, so a TAP that powers up
+    # again stays parked until it is linked again.
     def lose(self, port):
         self.linked[port] = 0
         self.pending[port] = 0
@@ -689,7 +686,8 @@ class Session:
         device = self.hubs[hub].ports[port]
         return str(device.ir_len) if bench_model(device) else "-"
 
-    # one TCK cycle, returning the TDO that the host sees at its rising edge
+    # One TCK cycle starts at a falling edge, where the host drives TMS and
+    # TDI, and ends at the rising edge that samples them and TDO.
     def cycle(self, tms, tdi=0, pulse=None):
         """pulse=(hub, port, delay_ps, width_ps) drops that power good in the
         low phase of this cycle, after the checks and before the rising edge."""
