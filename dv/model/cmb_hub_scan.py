@@ -202,10 +202,12 @@ class IjtagTap(PortTap):
         self.acc_data = None
         self.layout = None
 
+    # TRST leaves the captured address, data and ACC_ERR open
     def reset(self):
         super().reset()
         self.sibs = [0, 0, 0]
         self.busy_until = None
+        self.acc_err = self.acc_addr = self.acc_data = None
 
     def network_layout(self):
         layout, position = {}, 0
@@ -967,3 +969,24 @@ def jtag_bench(child=False, name="case"):
         hubs = [sub]
     root = Hub(ports=devices, name="root")
     return Session(root, [root] + hubs, name)
+
+
+# the system testbench: a small root with TAP models on ports 0 to 3 and a
+# small child on port 4, whose port 0 is the memory BIST of engine 0 and
+# port 2 its logic BIST
+SYSTEM_IR = {0: 4, 1: 5, 2: 3, 3: 6, 6: 7, 8: 4, 9: 5}
+MBIST_IDCODE = 0x1CB0_0001
+LBIST_IDCODE = 0x1CB1_0001
+
+
+def system_tap(slot):
+    return PortTap(SYSTEM_IR[slot], 0x4000_0001 | slot << 12, dr_len=1 + (5 * slot) % 13)
+
+
+def system_bench(name="case"):
+    lbist = PortTap(4, LBIST_IDCODE, dr_len=1, dr_code=0b0110)
+    lbist.bench_model = False
+    child_ports = [IjtagTap(MBIST_IDCODE), system_tap(6), lbist, system_tap(8), system_tap(9)]
+    child = Hub(neng=2, nchild=1, idcode=CHILD_IDCODE, ports=child_ports, name="child")
+    root = Hub(neng=2, nchild=1, ports=[system_tap(p) for p in range(4)] + [child], name="root")
+    return Session(root, [root, child], name)

@@ -8,12 +8,10 @@ MAX_CYCLES = 40_000
 STUCK = {"macro": 0, "row": 5, "bit": 9, "value": 1}
 PLUSARGS = [f"+stuck_{key}={value}" for key, value in STUCK.items()]
 
-ROOT_IR = {0: 4, 1: 5, 2: 3, 3: 6}
-CHILD_IR = {1: 7, 3: 4, 4: 5}
 CHILD = 4
 MBIST, LBIST = 0, 2
-MBIST_IDCODE = 0x1CB0_0001
-LBIST_IDCODE = 0x1CB1_0001
+MBIST_IDCODE = hs.MBIST_IDCODE
+LBIST_IDCODE = hs.LBIST_IDCODE
 IJTAG = 0b0100
 
 # hub registers and events
@@ -30,25 +28,8 @@ def check(seen, wanted, what):
         raise hs.ModelError(f"{what}: model gives {seen}, expected {wanted}")
 
 
-def slot_tap(slot, ir_len):
-    return hs.PortTap(ir_len, 0x4000_0001 | slot << 12, dr_len=1 + (5 * slot) % 13)
-
-
 def session(name):
-    child_ports = []
-    for q in range(5):
-        if q == MBIST:
-            child_ports.append(hs.IjtagTap(MBIST_IDCODE))
-        elif q == LBIST:
-            lbist = hs.PortTap(4, LBIST_IDCODE, dr_len=1, dr_code=0b0110)
-            lbist.bench_model = False
-            child_ports.append(lbist)
-        else:
-            child_ports.append(slot_tap(5 + q, CHILD_IR[q]))
-    child = hs.Hub(neng=2, nchild=1, idcode=hs.CHILD_IDCODE, ports=child_ports, name="child")
-    root = hs.Hub(neng=2, nchild=1,
-                  ports=[slot_tap(p, ROOT_IR[p]) for p in range(4)] + [child], name="root")
-    return hs.Session(root, [root, child], name)
+    return hs.system_bench(name)
 
 
 def crc8(bits):
