@@ -34,7 +34,7 @@ proc finish {} {
     shutdown
 }
 
-# LINK and both SIBs closed; the links change in Run-Test/Idle
+# LINK with both SIBs closed, taking effect in Run-Test/Idle
 proc link {mask} {
     global ir expected
     irscan hub.tap $ir(hubnet)
