@@ -421,10 +421,15 @@ Collect
 
 A collect starts on a write of COLLECT to ``CTRL``, or when the period
 counter reaches ``COLLECT_PERIOD`` (zero is off). The counter counts cycles
-while ``repair_ready_o`` is high, restarts at every collect start and at
-every write of ``COLLECT_PERIOD``, and a periodic collect that falls due
-while a command runs starts when it ends. Both kinds take the engines of
-``COLLECT_MASK`` in ascending order. For each engine the collector:
+while ``repair_ready_o`` is high and restarts at every collect start, so
+periodic collects start ``COLLECT_PERIOD`` cycles apart. A periodic collect
+that falls due is held for one cycle, in which ``STATUS`` shows BUSY and
+PERIODIC. A command or a window write accepted in that cycle, or a command or
+a window write that is running, goes first, and the periodic collect starts
+when it ends. A write of ``COLLECT_PERIOD`` restarts the counter and drops a
+periodic collect that is due and waiting. ``COLLECT_MASK`` is sampled when a
+collect starts, and both kinds take its engines in ascending order. For each
+engine the collector:
 
 1. reads ``STATUS`` (offset 0x00C) and skips the engine unless MEM_READY
    (bit 2) is set;
@@ -439,7 +444,8 @@ while a command runs starts when it ends. Both kinds take the engines of
    into the store, sets DIRTY and raises ``CHANGED``.
 
 A ``PSLVERR`` on any of the engine's reads, or ``eng_rst_ni`` low in any
-cycle from the start of its ``STATUS`` read to the end of its last read,
+cycle from the start of its ``STATUS`` read to the end of its last read (a
+gap between two of its reads included),
 skips the rest of that engine and raises ``COLLECT_ERR``. A macro whose two
 reads did not both end without error and before the reset is not written. A
 repair applied during a collect is taken by the next collect. Transfers follow
@@ -488,7 +494,8 @@ Commands
 
 * COLLECT, PROGRAM and RELOAD run one at a time. A command written while one
   runs, a periodic collect included, or while a load runs, is refused.
-* ABORT stops a collect after the macro whose reads have started, and a
+* ABORT stops a collect after the macro whose reads have started (after the
+  ``STATUS`` read when it comes during that read), and a
   PROGRAM after the record in progress (with its second attempt, if one has
   started). ABORT with no collect or PROGRAM running is ignored without error.
   A RELOAD runs to its end.
@@ -509,7 +516,10 @@ next.
 A pass-through transfer starts in the cycle after the hub's setup phase when
 the bus is free, so ``pready_o`` rises at most one collector transfer plus 2
 cycles after the length of the engine's own transfer. ``pslverr_o`` and the
-read data are the engine's.
+read data are the engine's, also when the engine answers with ``PSLVERR``.
+``eng_paddr_o`` bits 1:0 are zero. The collector's reads drive
+``eng_pstrb_o`` and ``eng_pprot_o`` as zero. While a pass-through waits for
+the engine bus, the register file goes on serving bridge accesses.
 
 A transfer is never started to an engine whose ``eng_rst_ni`` is low: a
 pass-through then ends with ``PSLVERR`` in its first access cycle, and a
@@ -594,7 +604,8 @@ A read of ``STORE`` returns the store word. A word with a parity error is
 returned as read with ``PSLVERR``, and raises ``PARITY_ERR`` and sets
 ``hub_err_o``. A write of ``STORE`` reads the word, writes the new value with
 fresh parity, sets HELD, and sets DIRTY only when the value differs from the
-word read or the word read had a parity error. Software can therefore restore
+word read or the word read had a parity error. A write answers OKAY in both
+cases and raises no ``PARITY_ERR``. Software can therefore restore
 a saved repair image without fuses and without making the unchanged words
 DIRTY.
 
@@ -606,9 +617,9 @@ bit on the TAP side) and raises ``CMD_REJECT``. The following are refused:
 
 * an access to an unmapped offset (below 0x1000, or above the last engine's
   window), a write to a read-only register, or a write with ``pstrb_i`` other
-  than 4'hF to a hub register;
-* a write to ``CTRL`` with no bit or more than one bit set, or with COLLECT,
-  PROGRAM or RELOAD while a command or a load runs;
+  than 4'hF to an offset below 0x1000 (``STORE`` included);
+* a write to ``CTRL`` of any value other than 1, 2, 4 or 8, or with
+  COLLECT, PROGRAM or RELOAD while a command or a load runs;
 * a write to ``STORE`` while a command or a load runs, and a read of
   ``STORE`` while a load runs;
 * an access to a ``STORE`` offset whose macro is 24 or more.
