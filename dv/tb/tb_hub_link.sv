@@ -403,6 +403,7 @@ module tb;
     if (lost_flag !== m_lost_f) fail($sformatf("LINK_LOST %b, model %b", lost_flag, m_lost_f));
     if (refused_flag !== m_ref_f)
       fail($sformatf("LINK_REFUSED %b, model %b", refused_flag, m_ref_f));
+    if (tdo_oe_o !== (hst == SHIFT_IR || hst == SHIFT_DR)) fail("tdo enable");
     if (lost_event !== m_lost_p) fail("lost event to clk side");
     if (refused_event !== m_ref_p) fail("refused event to clk side");
     if (port_trst_no !== exp_trst_n())
