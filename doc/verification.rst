@@ -791,7 +791,7 @@ to the depth given.
                             included: within 54 cycles                     k = 60
    ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24     25 s,
    ``tt:cover_clean``                                                      steps                 3 s
-   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    33 s
+   ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    37 s
                             launch with its fields, at most once, the
                             response taken is its own, every crossing
                             word is stable while it is taken, and a
@@ -802,7 +802,7 @@ to the depth given.
                             while the TCK half may copy it or since the
                             last TCK edge before the copy
    ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded    461 s
-   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      19 s
+   ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      21 s
    ======================== ============================================== ===================== ======
 
 The CPU times were taken from runs on a shared 8-core machine with a load
