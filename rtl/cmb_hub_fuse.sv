@@ -110,7 +110,17 @@ module cmb_hub_fuse
   logic [LOAD_ERR_W-1:0] err_cnt_q;
   logic pair_blank;
   logic pair_void;
+  logic pair_fields;
+  logic pair_crc;
   logic pair_valid;
+  logic rec_q;
+  logic blank_q;
+  logic void_q;
+  logic fields_ok_q;
+  logic crc_ok_q;
+  logic [FUSE_ADDR_W-1:0] rec_pair_q;
+  logic [STORE_ADDR_W-1:0] rec_addr_q;
+  logic [31:0] rec_data_q;
   logic load_issue;
   logic load_drained;
 
@@ -154,16 +164,19 @@ module cmb_hub_fuse
     hdr = cmb_hub_header_t'(hdr_q);
     pair_blank = (hdr_q == '0) && (rep_q == '0) && !hdr_err_q && !rep_err_q;
     pair_void = !hdr_err_q && hdr.void_bit;
-    pair_valid = !hdr_err_q && !rep_err_q && (hdr.marker == 2'b11) && !hdr.void_bit &&
-        (hdr.reserved == '0) && (32'(hdr.eng) < NENG) && (32'(hdr.macro) < MACROS) &&
-        (hdr.crc == record_crc(hdr.eng, hdr.macro, rep_q));
+    pair_fields = !hdr_err_q && !rep_err_q && (hdr.marker == 2'b11) && !hdr.void_bit &&
+        (hdr.reserved == '0) && (32'(hdr.eng) < NENG) && (32'(hdr.macro) < MACROS);
+    pair_crc = (hdr.crc == record_crc(hdr.eng, hdr.macro, rep_q));
   end
 
-  // next load read; one record at most waits for the store
+  assign pair_valid = fields_ok_q && crc_ok_q;
+
+  // next load read; a repair word is read only when no record waits for the store
   assign load_issue = (state_q == ST_LOAD) && (!rd_req_q || rd_ack) &&
-      (32'(load_idx_q) < FUSE_WORDS) && !(st_req_q.valid && !store_gnt_i);
+      (32'(load_idx_q) < FUSE_WORDS) &&
+      !(load_idx_q[0] && (chk_q || rec_q || (st_req_q.valid && !store_gnt_i)));
   assign load_drained = (state_q == ST_LOAD) && (32'(load_idx_q) == FUSE_WORDS) && !rd_req_q &&
-      !chk_q && !st_req_q.valid;
+      !chk_q && !rec_q && !st_req_q.valid;
 
   // program steps
   assign body = {16'd0, header_q.eng, header_q.macro, header_q.crc};
@@ -455,7 +468,7 @@ module cmb_hub_fuse
   assign fuse_pg_addr_o = fuse_addr_q;
   assign fuse_pg_data_o = pg_data_q;
 
-  // load pipeline: words in, then a cycle for the checks of each pair
+  // load pipeline: words in, a cycle for the checks of each pair, then a cycle to take it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_q       <= '0;
@@ -464,10 +477,19 @@ module cmb_hub_fuse
       rep_err_q   <= 1'b0;
       pair_q      <= '0;
       chk_q       <= 1'b0;
+      rec_q       <= 1'b0;
+      blank_q     <= 1'b0;
+      void_q      <= 1'b0;
+      fields_ok_q <= 1'b0;
+      crc_ok_q    <= 1'b0;
+      rec_pair_q  <= '0;
+      rec_addr_q  <= '0;
+      rec_data_q  <= '0;
       load_next_q <= '0;
       err_cnt_q   <= '0;
     end else begin
       chk_q <= 1'b0;
+      rec_q <= chk_q;
       if (state_q == ST_CLEAR) begin
         load_next_q <= '0;
         err_cnt_q   <= '0;
@@ -484,10 +506,20 @@ module cmb_hub_fuse
         end
       end
       if (chk_q) begin
-        if (!pair_blank) begin
-          load_next_q <= FUSE_NEXT_W'(pair_q) + 1'b1;
+        blank_q <= pair_blank;
+        void_q <= pair_void;
+        fields_ok_q <= pair_fields;
+        crc_ok_q <= pair_crc;
+        rec_pair_q <= pair_q;
+        rec_addr_q  <= STORE_ADDR_W'(32'(hdr_q[HDR_ENG_LSB+:ENG_IDX_W]) * MACROS +
+                                     32'(hdr_q[HDR_MACRO_LSB+:MACRO_IDX_W]));
+        rec_data_q <= rep_q;
+      end
+      if (rec_q) begin
+        if (!blank_q) begin
+          load_next_q <= FUSE_NEXT_W'(rec_pair_q) + 1'b1;
         end
-        if (!pair_blank && !pair_void && !pair_valid && err_cnt_q != LOAD_ERR_MAX) begin
+        if (!blank_q && !void_q && !pair_valid && err_cnt_q != LOAD_ERR_MAX) begin
           err_cnt_q <= err_cnt_q + 1'b1;
         end
       end
@@ -524,13 +556,12 @@ module cmb_hub_fuse
           end
         end
         ST_LOAD: begin
-          if (chk_q && pair_valid) begin
-            st_req_q <= '0;
+          if (rec_q && pair_valid) begin
+            st_req_q       <= '0;
             st_req_q.valid <= 1'b1;
             st_req_q.write <= 1'b1;
-            st_req_q.addr  <= STORE_ADDR_W'(32'(hdr_q[HDR_ENG_LSB+:ENG_IDX_W]) * MACROS +
-                                            32'(hdr_q[HDR_MACRO_LSB+:MACRO_IDX_W]));
-            st_req_q.wdata <= rep_q;
+            st_req_q.addr  <= rec_addr_q;
+            st_req_q.wdata <= rec_data_q;
           end
         end
         ST_FIND: begin
