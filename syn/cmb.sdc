@@ -148,6 +148,64 @@ if {$has_tap} {
   set_output_delay -min $tap_out_min -clock tck_i [get_ports {tdo_o tdo_oe_o}]
 }
 
+# hub engine bus, engine fuse ports and fuse array
+# On the far side of each is an APB slave, a fuse port or a fuse box whose own
+# ports take the system budget above, so the hub takes it too.
+set hub_inputs [get_ports -quiet {
+  eng_prdata_i* eng_pready_i* eng_pslverr_i*
+  eng_fuse_req_i* eng_fuse_addr_i*
+  fuse_rd_ack_i fuse_rd_data_i* fuse_rd_err_i fuse_pg_ack_i fuse_pg_err_i
+}]
+set hub_outputs [get_ports -quiet {
+  eng_psel_o* eng_penable_o eng_pwrite_o eng_paddr_o* eng_pwdata_o* eng_pstrb_o* eng_pprot_o*
+  eng_fuse_ack_o* eng_fuse_data_o* eng_fuse_err_o*
+  fuse_rd_req_o fuse_rd_addr_o* fuse_pg_req_o fuse_pg_addr_o* fuse_pg_data_o*
+  repair_ready_o hub_err_o
+}]
+
+set_port_budget input $hub_inputs $system_in_max $system_in_min
+set_port_budget output $hub_outputs $system_out_max $system_out_min
+
+# An engine's reset gates its fuse answer without a flop, so that no
+# acknowledge reaches the engine in the cycle in which its reset is released.
+# The reset controller drives eng_rst_ni straight from a flop, so it is due
+# at 35% of the cycle and the gate gets the 15% left before the fuse port's
+# output budget.
+set engine_reset_max [expr {0.35 * $clk_period}]
+set_port_budget input [get_ports -quiet eng_rst_ni*] $engine_reset_max $system_in_min
+
+# hub link ports
+# The TAP behind a port samples TMS, TDI and TRST on the rising edge of TCK,
+# as the host samples tdo_o, so they get the same output budget.
+# TDO comes back from a linked port through the bypass multiplexers to the
+# next port's TDI or to tdo_o without a flop, as the scan path is built, so
+# each leg has half a TCK period from the falling edge that launches the
+# port's TDO to the rising edge that samples it. The ports' clock to TDO is
+# assumed to be at most 20% of the period at port_tdo_i, skew and wiring
+# included. A child hub's TDO passes its own return chain too, so the ports
+# behind a child hub must return TDO that much earlier. The leg has
+# 10 - 4 = 6 ns left, of which the next TAP keeps 4 ns, so the hub's
+# multiplexer chain gets 2 ns.
+set hub_tdo_ports [get_ports -quiet port_tdo_i*]
+if {[llength $hub_tdo_ports]} {
+  set port_tdo_max [expr {0.20 * $tck_period}]
+  set port_tdo_min [expr {0.02 * $tck_period}]
+  set link_outputs [get_ports {port_tms_o* port_tdi_o* port_trst_no*}]
+  set ready_inputs [get_ports port_ready_i*]
+
+  set_input_delay -max $port_tdo_max -clock tck_i -clock_fall $hub_tdo_ports
+  set_input_delay -min $port_tdo_min -clock tck_i -clock_fall $hub_tdo_ports
+  set_output_delay -max $tap_out_max -clock tck_i $link_outputs
+  set_output_delay -min $tap_out_min -clock tck_i $link_outputs
+
+  # Power good is asynchronous to TCK. A low level clears the port's
+  # synchronizer at once and a rise passes its two flops, so no path from it
+  # is timed. The delays are there so that every port has them.
+  set_input_delay -max $tap_in_max -clock tck_i -clock_fall $ready_inputs
+  set_input_delay -min $tap_in_min -clock tck_i -clock_fall $ready_inputs
+  set_false_path -from $ready_inputs
+}
+
 # static straps
 # The straps are tied at the board and only sampled after reset release, so no path from them is timed.
 set post_straps [get_ports -quiet {post_en_i post_budget_i* lbist_post_en_i}]

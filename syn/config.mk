@@ -30,3 +30,11 @@ export PRE_CTS_TCL           = $(SYN_DIR)/post_place.tcl
 
 # figures by corner for the layout report
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/corners.tcl
+
+# hub: the repair store is placed as its macro
+ifneq ($(filter cmb_hub_top%,$(DESIGN)),)
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x34.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fakeram.*
+endif
