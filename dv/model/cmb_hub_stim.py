@@ -219,7 +219,8 @@ class Test:
             self.emit("wrs", addr, data & ones(32), strb, int(err))
 
     def read(self, addr, value=0, care=0xFFFF_FFFF, err=0):
-        self.emit("rd", addr, value & care, care, int(err))
+        """err None takes either error bit."""
+        self.emit("rd", addr, value & care, care, 2 if err is None else int(err))
 
     def poll(self, addr, care, value, limit=100_000):
         self.emit("poll", addr, care, value & care, limit)

@@ -632,14 +632,18 @@ module tb_hub_top;
     end
   endtask
 
-  task automatic apb_read(logic [15:0] addr, logic [31:0] value, logic [31:0] care, bit expected);
+  // expected 2 takes either error bit
+  task automatic apb_read(logic [15:0] addr, logic [31:0] value, logic [31:0] care,
+                          logic [1:0] expected);
     logic [31:0] data;
     bit err;
     apb_transfer(1'b0, addr, '0, 4'h0, data, err);
     if (((data ^ value) & care) !== '0) begin
       fail($sformatf("read of %h: expected %h care %h seen %h", addr, value, care, data));
     end
-    if (err !== expected) fail($sformatf("read of %h: pslverr %b, expected %b", addr, err, expected));
+    if (expected != 2 && err !== expected[0]) begin
+      fail($sformatf("read of %h: pslverr %b, expected %b", addr, err, expected[0]));
+    end
   endtask
 
   task automatic poll(logic [15:0] addr, logic [31:0] care, logic [31:0] value, longint limit);
@@ -1018,7 +1022,7 @@ module tb_hub_top;
         // host apb
         "wr": if (read_args(3)) apb_write(arg[0][15:0], arg[1][31:0], 4'hF, arg[2][0]);
         "wrs": if (read_args(4)) apb_write(arg[0][15:0], arg[1][31:0], arg[2][3:0], arg[3][0]);
-        "rd": if (read_args(4)) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][0]);
+        "rd": if (read_args(4)) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][1:0]);
         "poll": if (read_args(4)) poll(arg[0][15:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
         "accclr": longest_access = 0;
         "maccmax":

@@ -43,6 +43,17 @@ def build(t):
     t.read(hm.ENGINE_REG(3, hm.ENG_REPAIR(5)), 0x8050_0003)
     t.wait_ready(3000)
 
+    # rst_ni in the access phase of a slow pass-through: the transfer ends after the
+    # reset without hanging, with either error bit
+    t.eng_waits(6, 40)
+    t.reset_bg(6, 4)
+    t.read(hm.ENGINE_REG(6, hm.ENG_REPAIR(5)), 0, 0, err=None)
+    t.bg_wait()
+    hub.power_on()
+    t.eng_waits(6, 10)
+    t.wait_ready(3000)
+    t.read(hm.ENGINE_REG(6, hm.ENG_REPAIR(5)), 0x8050_0006)
+
     # the hub and every engine reset together; the requests wait for the load
     t.engine_hold(st.ones(t.neng))
     t.reset(4)
