@@ -7,7 +7,7 @@ ROUNDS = 8
 def build(t):
     cfg = t.cfg
     rng = t.rng
-    image = hm.random_image(cfg, rng, used=min(20, cfg.fuse_words // 2))
+    image = hm.random_image(cfg, rng, used=min(20, cfg.fuse_words // 4))
     hub = hm.Hub(cfg, hm.FuseArray(cfg, image))
     t.fuse_image(image)
     t.fuse_latency(1, 6, 2, 8)
