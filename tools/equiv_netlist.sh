@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # usage: equiv_netlist.sh TOP FILELIST NETLIST WORKDIR [CLOCKS] [HINTS]
 # CLOCKS is a comma list (default clk_i); HINTS is a --stages folder of the synthesis run
+# EQUIV_DEFINES names the macros defined for the RTL, EQUIV_EXTRA_LIBS the Liberty of its macros
 # exit 0 only when eqcheck proves the netlist equal to the RTL of TOP
 set -euo pipefail
 top=$1
@@ -39,7 +40,17 @@ if [[ -n $hints ]]; then
   cp -r "$hints" "$work/in/hints"
 fi
 
-if ! gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/findings.txt" \
+# defines of the top, and the macros as cells of their libraries
+ref_options=()
+read -r -a defines <<< "${EQUIV_DEFINES:-}"
+for name in "${defines[@]}"; do
+  ref_options+=(-D "$name")
+done
+for lib in "${extra_libs[@]}"; do
+  ref_options+=(--lib "$lib")
+done
+
+if ! gatesyn ref --top "$top" "${ref_options[@]}" -o "$work/in/ref.v" --findings "$work/findings.txt" \
   -F "$filelist" > "$work/ref.log" 2>&1; then
   tail -20 "$work/ref.log"
   echo "equiv: $top: reference not written"

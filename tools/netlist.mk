@@ -29,17 +29,30 @@ LBIST_TOP     := cmb_lbist_top
 LBIST_TESTS   ?= lbist_post_full lbist_fixed_cost lbist_dump_long_chain
 LBIST_NETLIST ?= $(BUILD)/$(LBIST_TOP).v
 
+# hub at its default configuration, with the repair store on its macro
+HUB_TOP        := cmb_hub_top
+HUB_TESTS      ?= hub_load_full_array
+HUB_JTAG_TESTS ?= hub_jtag_link_subsets
+HUB_RESET_TESTS ?= hub_reset_rst_mid_traffic hub_reset_trst_mid_traffic
+HUB_NETLIST    ?= $(BUILD)/$(HUB_TOP).v
+HUB_MACRO_LIB  ?= $(LIB_DIR)/fakeram7_256x34.lib
+
 # equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
 CLOCKS_cmb_top_small := clk_i,tck_i
 CLOCKS_cmb_lbist_top := clk_i,tck_i
+CLOCKS_cmb_hub_top   := clk_i,tck_i
+DEFINES_cmb_hub_top  := CMB_HUB_FAKERAM
+MACRO_LIBS_cmb_hub_top = $(HUB_MACRO_LIB)
 DESIGN_FILES  ?= rtl/$(DESIGN_TOP).f
 DESIGN_CLOCKS ?= $(or $(CLOCKS_$(DESIGN_TOP)),clk_i)
 EQUIV_BUILD   ?= $(BUILD)/equiv/$(DESIGN_TOP)
 
 .PHONY: netlist netlist_synth netlist_test netlist_reset netlist_equiv equiv_routed
 .PHONY: lbist_synth lbist_test lbist_reset lbist_equiv
+.PHONY: hub_synth hub_test hub_reset hub_equiv
 
-netlist: netlist_equiv netlist_test netlist_reset lbist_equiv lbist_test lbist_reset
+netlist: netlist_equiv netlist_test netlist_reset lbist_equiv lbist_test lbist_reset \
+  hub_equiv hub_test hub_reset
 
 netlist_synth: $(BUILD)/$(NETLIST_TOP).v
 
@@ -81,7 +94,8 @@ netlist_equiv: $(NETLIST)
 
 equiv_routed:
 	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
-	bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
+	EQUIV_DEFINES="$(DEFINES_$(DESIGN_TOP))" EQUIV_EXTRA_LIBS="$(MACRO_LIBS_$(DESIGN_TOP))" \
+	  bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
 
 # logic BIST: synthesis, proof, top-level cases on the netlist and the reset from X
 lbist_synth: $(BUILD)/$(LBIST_TOP).v
@@ -120,3 +134,50 @@ lbist_reset: $(BUILD)/lbist_cells.f
 	$(call LBIST_RESET_RUN,rom_silent,+post); silent=$$?; \
 	$(call LBIST_RESET_RUN,rom_answered,+post +rom_answer); \
 	test $$off -eq 0 -a $$silent -eq 0 -a $$? -eq 0
+
+# hub: synthesis with the store macro, proof, top-level and JTAG cases on the netlist, reset from X
+hub_synth: $(BUILD)/$(HUB_TOP).v
+
+$(BUILD)/$(HUB_TOP).v: $(wildcard rtl/*.sv rtl/*.f)
+	@test -n "$(FLOW_HOME)" || (echo "netlist: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
+	mkdir -p $(BUILD)
+	$(SYNTH) --top $(HUB_TOP) -D $(DEFINES_cmb_hub_top) $(SYNTH_FLAGS) --lib $(HUB_MACRO_LIB) \
+	  --stages $(BUILD)/hub_stages -o $@.tmp -F rtl/$(HUB_TOP).f \
+	  > $(BUILD)/hub_synth.log 2>&1 || (tail -20 $(BUILD)/hub_synth.log; exit 1)
+	mv $@.tmp $@
+	@! grep -E "SDC-00[0-9]" $(BUILD)/hub_synth.log || (echo "netlist: a line of $(NETLIST_SDC) was not applied"; exit 1)
+	@grep -E '\[FLOW-040\]' $(BUILD)/hub_synth.log
+
+# The testbenches set CFG on the hub, which its netlist no longer has, so the
+# simulated copy declares it. It is left unused, and the netlist keeps the
+# configuration that it was built with.
+HUB_CFG_PARAM = parameter cmb_hub_pkg::cmb_hub_cfg_t CFG = cmb_hub_pkg::HUB_CFG_DEFAULT
+
+$(BUILD)/hub_sim.v: $(HUB_NETLIST)
+	@test -f $(HUB_NETLIST) || { echo "netlist: $(HUB_NETLIST) is missing"; exit 1; }
+	sed 's/^module $(HUB_TOP)(/module $(HUB_TOP) #($(HUB_CFG_PARAM)) (/' $(HUB_NETLIST) > $@
+	@grep -q '^module $(HUB_TOP) #(parameter' $@ || { echo "netlist: no header of $(HUB_TOP) in $(HUB_NETLIST)"; rm -f $@; exit 1; }
+
+$(BUILD)/hub_cells.f: $(BUILD)/hub_sim.v
+	@for file in $(CELL_MODELS); do \
+	  test -f $$file || { echo "netlist: $$file is missing"; exit 1; }; done
+	printf '%s\n' $(abspath $(BUILD)/hub_sim.v) $(CELL_MODELS) > $@
+
+hub_equiv: $(HUB_NETLIST)
+	EQUIV_DEFINES="$(DEFINES_cmb_hub_top)" EQUIV_EXTRA_LIBS="$(HUB_MACRO_LIB)" \
+	  bash tools/equiv_netlist.sh $(HUB_TOP) rtl/$(HUB_TOP).f $(HUB_NETLIST) $(BUILD)/hub_equiv_synth \
+	  clk_i,tck_i $(if $(filter $(BUILD)/$(HUB_TOP).v,$(HUB_NETLIST)),$(BUILD)/hub_stages)
+
+# the store macro runs on its own model, listed in the netlist file lists
+HUB_SIM_CMD = $(SIM) sim -f $(1) -f $(BUILD)/hub_cells.f -nospecify --top {top} --seed {seed} {plusargs}
+
+hub_test: $(BUILD)/hub_cells.f
+	$(PYTHON) dv/run_hub_tests.py $(HUB_TESTS) --sim sim \
+	  --sim-cmd '$(call HUB_SIM_CMD,dv/tb/tb_hub_top_netlist.f)' --build $(BUILD)/hub_test --jobs 2
+	$(PYTHON) dv/run_hub_jtag_tests.py $(HUB_JTAG_TESTS) --sim sim \
+	  --sim-cmd '$(call HUB_SIM_CMD,dv/tb/tb_hub_jtag_netlist.f)' --build $(BUILD)/hub_jtag_test --jobs 2
+
+# four-state start: every output is checked known from the first fall of rst_ni and trst_ni on
+hub_reset: $(BUILD)/hub_cells.f
+	$(PYTHON) dv/run_hub_tests.py $(HUB_RESET_TESTS) --sim sim \
+	  --sim-cmd '$(call HUB_SIM_CMD,dv/tb/tb_hub_top_netlist.f)' --build $(BUILD)/hub_reset --jobs 2

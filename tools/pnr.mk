@@ -1,6 +1,6 @@
 include tools/flow.mk
 
-DESIGNS    ?= cmb_top_small cmb_collar_hist cmb_lbist_top
+DESIGNS    ?= cmb_top_small cmb_collar_hist cmb_lbist_top cmb_hub_top
 BUILD      ?= build/pnr
 NUM_CORES  ?= 3
 PYTHON     ?= python3
@@ -21,6 +21,13 @@ SYNTH_FLAGS  = --same-polarity --threads $(NUM_CORES) \
                --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
                --tie-cells TIELOx1_ASAP7_75t_R L TIEHIx1_ASAP7_75t_R H
 
+# the hub's repair store is the macro fakeram7_256x34, whose Liberty goes last
+HUB_MACRO_LIB = $(LIB_DIR)/fakeram7_256x34.lib
+HUB_MACRO_LEF = $(PLATFORM_DIR)/lef/fakeram7_256x34.lef
+hub_top       = $(filter cmb_hub_top%,$(1))
+design_defines = $(if $(call hub_top,$(1)),-D CMB_HUB_FAKERAM)
+design_libs   = $(if $(call hub_top,$(1)),--lib $(HUB_MACRO_LIB) --lef $(HUB_MACRO_LEF))
+
 work    = $(abspath $(BUILD))/$(1)
 netlist = $(call work,$(1))/synth/$(1).v
 
@@ -34,7 +41,8 @@ $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	@command -v $(LAYOUT) > /dev/null || (echo "pnr: $(LAYOUT) is not on PATH"; exit 1)
 	rm -rf $(call work,$*)
 	mkdir -p $(call work,$*)/synth
-	$(SYNTH) --top $* -F rtl/$*.f --sdc syn/cmb.sdc $(SYNTH_FLAGS) -o $(call netlist,$*) \
+	$(SYNTH) --top $* $(call design_defines,$*) -F rtl/$*.f --sdc syn/cmb.sdc \
+	  $(SYNTH_FLAGS) $(call design_libs,$*) -o $(call netlist,$*) \
 	  > $(call work,$*)/synth/synth.log 2>&1 || (tail -40 $(call work,$*)/synth/synth.log; exit 1)
 	@! grep -E "SDC-00[0-9]" $(call work,$*)/synth/synth.log || (echo "pnr: a line of syn/cmb.sdc was not applied"; exit 1)
 	@grep -E "FLOW-04[06]" $(call work,$*)/synth/synth.log
