@@ -149,8 +149,9 @@ if {$has_tap} {
 }
 
 # hub engine bus, engine fuse ports and fuse array
-# On the far side of each is an APB slave, a fuse port or a fuse box whose own
-# ports take the system budget above, so the hub takes it too.
+# The engine bus and the engine fuse ports meet the memory BIST's APB slave
+# and fuse port, whose system budget above leaves the hub the other half of
+# the cycle. The fuse array gets the budget of the memory BIST's fuse box.
 set hub_inputs [get_ports -quiet {
   eng_prdata_i* eng_pready_i* eng_pslverr_i*
   eng_fuse_req_i* eng_fuse_addr_i*
