@@ -91,8 +91,8 @@ module cmb_hub_top
   logic         [   NPORT-1:0]   link_tck;
   logic                          link_lost_flag;
   logic                          link_refused_flag;
-  logic                          link_lost_toggle;
-  logic                          link_refused_toggle;
+  logic                          link_lost_pulse;
+  logic                          link_refused_pulse;
   cmb_pkg::cmb_bus_req_t         bridge_req;
   logic                          bridge_ack;
   cmb_pkg::cmb_bus_rsp_t         bridge_rsp;
@@ -130,10 +130,10 @@ module cmb_hub_top
   logic                          collect_parity_evt;
   logic [NENG-1:0][MACROS-1:0]   unrep;
   logic         [   NPORT-1:0]   link_clk;
-  logic                          lost_toggle_clk;
-  logic                          refused_toggle_clk;
-  logic                          lost_toggle_q;
-  logic                          refused_toggle_q;
+  logic                          lost_pulse_clk;
+  logic                          refused_pulse_clk;
+  logic                          lost_pulse_q;
+  logic                          refused_pulse_q;
 
   cmb_hub_access #(
       .CFG(CFG)
@@ -181,8 +181,8 @@ module cmb_hub_top
       .link_o           (link_tck),
       .lost_flag_o      (link_lost_flag),
       .refused_flag_o   (link_refused_flag),
-      .lost_event_o     (link_lost_toggle),
-      .refused_event_o  (link_refused_toggle)
+      .lost_event_o     (link_lost_pulse),
+      .refused_event_o  (link_refused_pulse)
   );
 
   // link state into clk, each bit alone
@@ -191,17 +191,17 @@ module cmb_hub_top
   ) u_sync_link (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({link_refused_toggle, link_lost_toggle, link_tck}),
-      .q_o   ({refused_toggle_clk, lost_toggle_clk, link_clk})
+      .d_i   ({link_refused_pulse, link_lost_pulse, link_tck}),
+      .q_o   ({refused_pulse_clk, lost_pulse_clk, link_clk})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_toggle_q    <= 1'b0;
-      refused_toggle_q <= 1'b0;
+      lost_pulse_q    <= 1'b0;
+      refused_pulse_q <= 1'b0;
     end else begin
-      lost_toggle_q    <= lost_toggle_clk;
-      refused_toggle_q <= refused_toggle_clk;
+      lost_pulse_q    <= lost_pulse_clk;
+      refused_pulse_q <= refused_pulse_clk;
     end
   end
 
@@ -363,8 +363,8 @@ module cmb_hub_top
     regs_in.prog_fail        = prog_fail_evt;
     regs_in.fuse_full        = fuse_full_evt;
     regs_in.parity_err       = serve_parity_evt | collect_parity_evt;
-    regs_in.link_refused     = refused_toggle_clk ^ refused_toggle_q;
-    regs_in.link_lost        = lost_toggle_clk ^ lost_toggle_q;
+    regs_in.link_refused     = refused_pulse_clk & ~refused_pulse_q;
+    regs_in.link_lost        = lost_pulse_clk & ~lost_pulse_q;
   end
 
   cmb_hub_regs #(
