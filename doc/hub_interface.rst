@@ -159,7 +159,8 @@ Fuse array
    =================== === =========== ===========================================
 
 The array must acknowledge every request, in any number of cycles. A request
-may be acknowledged in its first cycle. The hub raises its next request, with
+may be acknowledged in its first cycle. The array is reset with ``rst_ni`` and
+gives no acknowledge for a request raised before the reset. The hub raises its next request, with
 a new address, in the cycle after an acknowledge at the earliest, and a read
 and a program request are never high together. A blank word reads zero, and
 programming sets to one the bits that are one in ``fuse_pg_data_o``. It
@@ -280,9 +281,9 @@ in that TCK cycle.
 * Update-DR of HUBNET writes the shifted LINK value into the pending links at
   the falling edge of TCK in the Update-DR state.
 * At every falling edge of TCK in Run-Test/Idle the pending links take
-  effect. A port that is pending and whose synchronized power good is low at
-  that edge is not linked, its pending bit is cleared, and LINK_REFUSED is
-  set. Every TAP that changes between parked and linked is then in
+  effect. A port that is pending and whose synchronized power good is low
+  before that edge is not linked, its pending bit is cleared, and
+  LINK_REFUSED is set. Every TAP that changes between parked and linked is then in
   Run-Test/Idle with the host.
 * In Test-Logic-Reset, reached by TMS, every falling edge of TCK parks every
   port and clears the pending links. ``trst_ni`` low does the same at once.
@@ -294,7 +295,8 @@ in that TCK cycle.
   falling edge of TCK that a low level clears at once, without TCK. While the
   synchronized power good of a port is low, the port is treated as parked
   (TMS low, bypassed) and its ``port_trst_no`` is low. At the next falling
-  edge of TCK a linked port is parked and LINK_LOST is set. A low pulse of
+  edge of TCK a linked port is parked, its pending bit is cleared and
+  LINK_LOST is set, so it stays parked until software links it again. A low pulse of
   any width, with TCK running or stopped, therefore parks a linked port and
   sets LINK_LOST at the next TCK edge, and a TAP that powers up again comes
   up reset and parked. The synchronized power good rises at the second
@@ -308,7 +310,9 @@ lost.
 The register ``LINK`` shows the links in effect, each bit passed alone
 through a two-flop synchronizer into ``clk_i``. Each LINK_REFUSED and
 LINK_LOST of the TCK side also sets the event bit of the same name in
-``EVENT``, through a toggle that crosses into ``clk_i``.
+``EVENT``, through a pulse of one TCK period that crosses into ``clk_i``,
+where its rising edge raises the event. A reset of either domain therefore
+raises no event of its own.
 
 Repair data
 -----------
@@ -370,8 +374,9 @@ outstanding, and writes each valid record into the store when its repair
 word arrives. ``LOAD_ERR_CNT`` counts the bad pairs (saturating at 255).
 When the last word has arrived, ``repair_ready_o`` rises, ``FUSE_NEXT`` is
 set and ``LOAD_DONE`` is raised, with ``LOAD_ERR`` too when ``LOAD_ERR_CNT``
-is not zero. With the array answering in 4 cycles, a default hub is ready
-within 1,500 cycles of the release of ``rst_ni``.
+is not zero. With the array answering in 4 cycles (the acknowledge in the
+fourth cycle of each request), a default hub is ready within 1,500 cycles of
+the release of ``rst_ni``.
 
 Repair store
 ~~~~~~~~~~~~
@@ -385,7 +390,10 @@ single-port RAM. Beside each word sit two flags in flops:
   load and by the PROGRAM that writes its record.
 * HELD: the engine may hold a copy that differs for a reason other than a
   field repair. It is set by a window write and by an answer with
-  ``fuse_err``, and cleared by a clean answer and by a load.
+  ``fuse_err``, and cleared by a clean answer and by a load. An answer whose
+  store read comes before a write to the same word that is granted before
+  the answer's HELD update sets HELD instead of clearing it, because the
+  engine then holds the word from before the write.
 
 The store's users are the fuse server, the fuse controller, the collector
 and the register window, one RAM access per cycle. The server has priority.
@@ -422,7 +430,7 @@ Collect
 A collect starts on a write of COLLECT to ``CTRL``, or when the period
 counter reaches ``COLLECT_PERIOD`` (zero is off). The counter counts cycles
 while ``repair_ready_o`` is high and restarts at every collect start, so
-periodic collects start ``COLLECT_PERIOD`` cycles apart. A periodic collect
+periodic collects start at least ``COLLECT_PERIOD`` cycles apart. A periodic collect
 that falls due is held for one cycle, in which ``STATUS`` shows BUSY and
 PERIODIC. A command or a window write accepted in that cycle, or a command or
 a window write that is running, goes first, and the periodic collect starts
@@ -437,9 +445,11 @@ engine the collector:
    ``ORIGINm`` (0x480 + 4m), and reads store word ``(e, m)``;
 3. copies ORIGIN's UNREPAIRABLE bit (bit 5) into ``UNREP`` bit ``m`` of the
    engine;
-4. leaves the macro when ORIGIN's PENDING bit (bit 4) is set, when the
-   store word is HELD, or when the store word has a parity error (which
-   raises ``PARITY_ERR`` and sets ``hub_err_o``);
+4. leaves the macro when ORIGIN's PENDING bit (bit 4) is set, when none of
+   ORIGIN's bits 2:0 is set (every entry came from the fuse port, so the
+   engine holds no field repair of it), when the store word is HELD, or
+   when the store word has a parity error (which raises ``PARITY_ERR`` and
+   sets ``hub_err_o``);
 5. otherwise, when the repair word differs from the store word, writes it
    into the store, sets DIRTY and raises ``CHANGED``.
 
@@ -450,8 +460,14 @@ skips the rest of that engine and raises ``COLLECT_ERR``. A macro whose two
 reads did not both end without error and before the reset is not written. A
 repair applied during a collect is taken by the next collect. Transfers follow
 each other with no idle cycle, so a collect of eight ready engines with one
-wait state each takes about 1,200 cycles and ends within 2,000.
-``COLLECT_DONE`` is raised at every end of a collect.
+wait state each, without pass-through traffic, takes about 1,200 cycles and
+ends within 2,000. ``COLLECT_DONE`` is raised at every end of a collect.
+
+The ORIGIN rule keeps an engine's stale copy out of the store. After a load
+clears HELD (a RELOAD that mends a parity error, or ``rst_ni``), an engine
+can still hold a word that it was served before, or none at all after an
+answer with ``fuse_err``. Such a word has no field entry, so it is never
+taken for a field repair.
 
 Program
 ~~~~~~~
@@ -471,6 +487,11 @@ each word, starting at the next free pair:
 6. Program the marker alone (32'hC000_0000) into word ``2k``.
 7. Read back word ``2k``. It must equal the whole header.
 8. On success, clear the word's DIRTY bit and advance ``FUSE_NEXT`` by 2.
+
+PROGRAM reads each DIRTY word from the store before step 1. A word with a
+parity error raises ``PARITY_ERR`` and sets ``hub_err_o``, gets no record,
+stays DIRTY, and PROGRAM goes on with the next DIRTY word, so a corrupted
+word never reaches the fuses.
 
 A read-back that differs, a read with ``fuse_rd_err_i`` or a program step
 acknowledged with ``fuse_pg_err_i`` in steps 3 to 7 fails the record. The
@@ -533,9 +554,14 @@ event.
 Registers
 ---------
 
-The register file answers on APB and through the bridge. An access that meets
-one from the other port in the same cycle is served after it, APB first, with
-the same rules for both. A hub register access takes one wait state
+The register file answers on APB and through the bridge, and serves one
+access at a time with the same rules for both: an access that meets one from
+the other port in the same cycle is served after it, APB first, and an access
+that arrives while a store window access of the other port runs waits for it
+to end. A pass-through access is not served by the register file, so the
+other port's accesses go on while it waits for the engine bus. The second of
+two accesses is taken under the ordinary rules, so it is refused only where
+those rules refuse it. A hub register access takes one wait state
 (``pready_o`` rises in the second cycle of the access phase). A store window
 access waits for the store, at most 24 cycles in all for a write, which reads
 the word first, and a pass-through access takes the engine bus transfer.
@@ -607,7 +633,10 @@ fresh parity, sets HELD, and sets DIRTY only when the value differs from the
 word read or the word read had a parity error. A write answers OKAY in both
 cases and raises no ``PARITY_ERR``. Software can therefore restore
 a saved repair image without fuses and without making the unchanged words
-DIRTY.
+DIRTY. A write sets HELD even when it leaves the word unchanged, so a field
+repair that an engine made before the write is collected only after the
+engine has been served that word again. Software therefore restores an image
+before the engines are released.
 
 Refused accesses
 ~~~~~~~~~~~~~~~~
@@ -622,7 +651,12 @@ bit on the TAP side) and raises ``CMD_REJECT``. The following are refused:
   COLLECT, PROGRAM or RELOAD while a command or a load runs;
 * a write to ``STORE`` while a command or a load runs, and a read of
   ``STORE`` while a load runs;
-* an access to a ``STORE`` offset whose macro is 24 or more.
+* an access to a ``STORE`` offset whose macro is 24 or more, or an access
+  to ``DIRTYe``, ``HELDe``, ``UNREPe`` or ``STORE`` of an engine ``e`` at or
+  above ``neng``.
+
+Bits of ``COLLECT_MASK`` at or above ``neng`` and bits of ``LINK`` at or
+above NPORT read zero and ignore writes.
 
 A pass-through access to an engine in reset is not refused. It ends with
 ``PSLVERR`` and raises no event.
@@ -635,17 +669,20 @@ Requests that meet
    ===================================== ===========================================================
    requests                              outcome
    ===================================== ===========================================================
-   two commands, APB and bridge          the APB one is taken first, the other is refused
-   a command and a window write          served in order, the second is refused when a command
-                                         was accepted first
-   a collect write and a fuse request    order free: the answer is the store word from before or
-   on one store word                     after the write, whole, and HELD stays clear
+   two commands, APB and bridge          the APB one is taken first, the other under the
+                                         ordinary rules (refused while a command runs)
+   a command and a window write          served in order, the window write is refused when a
+                                         command was accepted first
+   a collect or window write and a fuse  order free: the answer is the store word from before or
+   request on one store word             after the write, whole, and HELD is set when the answer
+                                         holds the word from before the write
    a periodic collect and a ``CTRL``     the ``CTRL`` command is taken, the periodic collect
    command in one cycle                  starts when it ends
    a link update and a power-good fall   the fall wins (Link rules)
    in one TCK cycle
    a pass-through and an engine reset    ``PSLVERR``, no hang
-   ``rst_ni`` during PROGRAM             the command ends, the cut record loads as bad or blank
+   ``rst_ni`` during PROGRAM             the command ends, the cut record loads as bad or blank,
+                                         or as valid when only its VOID was cut
    TRST during a scan through linked     every port is parked and reset
    ports
    ABORT and the end of a command        order free, ABORT is ignored when the command has ended
@@ -661,6 +698,10 @@ release. Fuse requests wait until the store is ready again. A fuse program
 request in flight is withdrawn, so the array may hold a partly written
 record, which the next load classifies as bad. ``pready_o`` is low during the
 reset, so a transfer whose setup phase falls in the reset completes after it.
+A transfer whose setup phase came before the reset and whose access phase
+goes on after it is answered with ``PSLVERR`` in its first access cycle after
+the reset, and changes nothing, because the hub cannot tell whether it acted
+before the reset.
 The bridge's engine half is reset, so an access from the TAP side is aborted
 with ACC_ERR.
 
