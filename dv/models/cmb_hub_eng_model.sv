@@ -197,7 +197,6 @@ module cmb_hub_eng_model #(
   int unsigned load_index;
   int unsigned gap_count;
   longint now;
-  longint req_start;
   longint seen_start;
 
   function automatic logic mem_ready();
@@ -220,7 +219,6 @@ module cmb_hub_eng_model #(
       load_state <= LOAD_IDLE;
       load_index <= 0;
       gap_count <= 0;
-      req_start <= -1;
       seen_start <= -1;
     end else begin
       if (fuse_ack_i === 1'b1 && load_state != LOAD_REQ) report("fuse acknowledge without a request");
@@ -230,7 +228,6 @@ module cmb_hub_eng_model #(
           if (load_on) begin
             load_state <= LOAD_REQ;
             load_index <= 0;
-            req_start <= now + 1;
             seen_start <= -1;
           end
         end
@@ -260,8 +257,7 @@ module cmb_hub_eng_model #(
             end else begin
               load_index <= load_index + 1;
               if (load_gap == 0) begin
-                req_start <= now + 1;
-                seen_start <= -1;
+                    seen_start <= -1;
               end else begin
                 load_state <= LOAD_GAP;
                 gap_count <= 1;
@@ -272,7 +268,6 @@ module cmb_hub_eng_model #(
         LOAD_GAP: begin
           if (gap_count >= load_gap) begin
             load_state <= LOAD_REQ;
-            req_start <= now + 1;
             seen_start <= -1;
           end else begin
             gap_count <= gap_count + 1;

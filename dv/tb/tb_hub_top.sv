@@ -247,8 +247,6 @@ module tb_hub_top;
 
   int unsigned eng_errors[NENG];
   int eng_worst[NENG];
-  int unsigned eng_answers[NENG];
-  int unsigned eng_loads[NENG];
   bit eng_loaded[NENG];
   int unsigned eng_reads[NENG];
   int unsigned eng_writes[NENG];
@@ -289,8 +287,6 @@ module tb_hub_top;
   always @(posedge clk) begin
     eng_errors[0] <= 0;
     eng_worst[0] <= -1;
-    eng_answers[0] <= 0;
-    eng_loads[0] <= 0;
     eng_loaded[0] <= post_ready === 1'b1;
     eng_reads[0] <= 0;
     eng_writes[0] <= 0;
@@ -388,8 +384,6 @@ module tb_hub_top;
     always @(posedge clk) begin
       eng_errors[e] <= u_eng.errors();
       eng_worst[e] <= u_eng.worst_latency;
-      eng_answers[e] <= u_eng.answers;
-      eng_loads[e] <= u_eng.loads_done;
       eng_loaded[e] <= u_eng.loaded();
       eng_reads[e] <= u_eng.num_reads;
       eng_writes[e] <= u_eng.num_writes;
@@ -502,7 +496,6 @@ module tb_hub_top;
   // engine bus: one transfer at a time, a setup phase, then access cycles until
   // pready or the selected engine's reset
   logic [NENG-1:0] bus_sel_q;
-  logic bus_en_q;
   logic bus_write_q;
   logic [11:0] bus_addr_q;
   logic [31:0] bus_wdata_q;
@@ -524,7 +517,6 @@ module tb_hub_top;
                            eng_penable));
       end
       bus_sel_q <= '0;
-      bus_en_q <= 1'b0;
       bus_done_q <= 1'b1;
     end else if (armed) begin
       if (!$onehot0(eng_psel)) bus_fail($sformatf("engine bus psel %b", eng_psel));
@@ -549,7 +541,6 @@ module tb_hub_top;
         bus_fail($sformatf("engine bus transfer started to engine %b in reset", eng_psel));
       end
       bus_sel_q <= eng_psel;
-      bus_en_q <= eng_penable;
       bus_write_q <= eng_pwrite;
       bus_addr_q <= eng_paddr;
       bus_wdata_q <= eng_pwdata;
