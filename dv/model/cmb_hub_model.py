@@ -112,6 +112,7 @@ ENG_STATUS = 0x00C
 ENG_REPAIR0 = 0x180
 ENG_ORIGIN0 = 0x480
 ENG_MEM_READY = 1 << 2
+ORIGIN_FIELD = 0x7
 ORIGIN_PENDING = 1 << 4
 ORIGIN_UNREPAIRABLE = 1 << 5
 
@@ -444,6 +445,7 @@ class ProgramResult:
     voided: list
     passed_over: list
     failed: list
+    corrupted: list = field(default_factory=list)
     full: bool = False
     aborted: bool = False
 
@@ -633,7 +635,7 @@ class Hub:
                 bit = 1 << m
                 self.unrep[e] = self.unrep[e] & ~bit | (bit if origin & ORIGIN_UNREPAIRABLE else 0)
                 index = self.index(e, m)
-                if origin & ORIGIN_PENDING or self.held[index]:
+                if origin & ORIGIN_PENDING or not origin & ORIGIN_FIELD or self.held[index]:
                     continue
                 if self.parity_error(index):
                     self.raise_event(EV_PARITY_ERR)
@@ -708,7 +710,9 @@ class Hub:
                     break
                 engine, macro = divmod(index, MACROS)
                 if self.parity_error(index):
-                    raise ModelError(f"PROGRAM of store word {index} with a parity error")
+                    self.raise_event(EV_PARITY_ERR)
+                    result.corrupted.append((engine, macro))
+                    continue
                 record = Record(engine, macro, self.store[index])
                 failures = 0
                 outcome = None
@@ -1015,8 +1019,8 @@ class Traffic:
         for _ in range(rng.randrange(0, 10)):
             engine, macro = rng.randrange(cfg.neng), rng.randrange(MACROS)
             word = random_word(rng)
-            origin = rng.choice((0, 0, 0, ORIGIN_PENDING, ORIGIN_UNREPAIRABLE,
-                                 ORIGIN_PENDING | ORIGIN_UNREPAIRABLE))
+            origin = rng.choice((1, 2, 4, 5, 0)) | rng.choice(
+                (0, 0, 0, ORIGIN_PENDING, ORIGIN_UNREPAIRABLE, ORIGIN_PENDING | ORIGIN_UNREPAIRABLE))
             if hub.index(engine, macro) in self.corrupted:
                 continue
             hub.engines[engine].repair[macro] = word
@@ -1220,7 +1224,9 @@ class Traffic:
                 continue
             word = random_word(rng)
             hub.engines[engine].repair[macro] = word
+            hub.engines[engine].origin[macro] = 1
             t.eng_repair(engine, macro, word)
+            t.eng_origin(engine, macro, 1)
         t.write(EVENT, EVENT_MASK)
         hub.write(EVENT, EVENT_MASK)
         self.access(COLLECT_PERIOD, rng.randrange(20, 400))

@@ -373,14 +373,14 @@ def test_fuse_full_on_retry():
     assert hub.dirty[10] and hub.event & hm.EV_FUSE_FULL and not hub.hub_err
 
 
-def test_program_of_a_parity_error_is_not_predicted():
-    hub = dirty_hub(SMALL, [0] * 16, {(0, 1): 5})
+def test_program_passes_a_parity_error_by():
+    hub = dirty_hub(SMALL, [0] * 16, {(0, 1): 5, (0, 2): 6})
     hub.corrupt(0, 1, data_flip=1)
-    try:
-        hub.program()
-    except hm.ModelError:
-        return
-    assert False, "no ModelError"
+    hub.event = 0
+    result = hub.program()
+    assert result.corrupted == [(0, 1)] and result.records == [(0, 0, 2, 6)]
+    assert hub.dirty[1] and not hub.dirty[2] and hub.hub_err
+    assert hub.event == hm.EV_PARITY_ERR | hm.EV_PROG_DONE
 
 
 def test_program_with_nothing_dirty():
@@ -537,6 +537,7 @@ def test_soft_error_then_collect_and_program():
     # the engine dropped the word, so its repair state is zero
     hub.engines[4].repair[9] = 0
     hub.engines[4].repair[10] = 0x0000_0085
+    hub.engines[4].origin[10] = 0b100
     hub.collect()
     assert not hub.dirty[4 * 24 + 9] and hub.dirty[4 * 24 + 10]
     result = hub.program()
@@ -556,8 +557,11 @@ def test_restored_image_survives_periodic_collect():
     assert all(hub.store[24 * e + m] == word for (e, m), word in image.items())
     for m in range(24):
         hub.serve(0, m)
+    hub.engines[0].origin[3] = 0b001
+    hub.engines[1].origin[3] = 0b001
     hub.collect()
-    assert hub.store[:24] == [0] * 24 and hub.store[24:] == [image[1, m] for m in range(24)]
+    assert hub.store[3] == 0 and hub.store[27] == image[1, 3]
+    assert hub.store[:3] == [image[0, m] for m in range(3)]
 
 
 def test_restore_of_unchanged_image():
@@ -573,15 +577,15 @@ def test_restore_of_unchanged_image():
     for m in range(24):
         hub.serve(5, m)
     hub.engines[5].repair[7] = 0x8000_0042
+    hub.engines[5].origin[7] = 0b010
     hub.collect()
     assert [i for i, dirty in enumerate(hub.dirty) if dirty] == [5 * 24 + 7]
     result = hub.program()
     assert result.records == [(128, 5, 7, 0x8000_0042)] and not result.full
 
 
-def test_reload_clears_held_before_engines_reload():
-    # a load clears HELD, so an engine that dropped a word keeps its zero and the
-    # next collect takes it unless the engine is reset after the RELOAD
+def test_stale_engine_copy_is_not_collected():
+    # a load clears HELD, and the engine's dropped word has no field entry in ORIGIN
     cfg = SMALL
     hub = hub_with(cfg, hm.image_of(cfg, [Record(1, 3, 0x8123_0000)]))
     hub.engine_load(1)
@@ -590,10 +594,9 @@ def test_reload_clears_held_before_engines_reload():
     assert hub.engines[1].repair[3] == 0 and hub.held[27]
     hub.reload()
     assert not hub.held[27] and hub.store[27] == 0x8123_0000
-    assert hub.collect().written == [(1, 3, 0)] and hub.dirty[27]
-    hub.reload()
-    hub.engine_load(1)
     assert hub.collect().written == [] and not any(hub.dirty)
+    hub.engines[1].origin[3] = 0b100
+    assert hub.collect().written == [(1, 3, 0)] and hub.dirty[27]
 
 
 def test_window_dirty_rule():
@@ -613,9 +616,10 @@ def test_collect_rules():
     cfg = SMALL
     hub = Hub(cfg)
     zero, one = hub.engines
-    zero.repair[0], zero.repair[1], zero.repair[2] = 1, 2, 3
-    zero.origin[1] = hm.ORIGIN_PENDING
-    zero.origin[2] = hm.ORIGIN_UNREPAIRABLE
+    zero.repair[0], zero.repair[1], zero.repair[2], zero.repair[4] = 1, 2, 3, 5
+    zero.origin[0] = 0b001
+    zero.origin[1] = hm.ORIGIN_PENDING | 0b001
+    zero.origin[2] = hm.ORIGIN_UNREPAIRABLE | 0b100
     zero.origin[3] = hm.ORIGIN_UNREPAIRABLE | hm.ORIGIN_PENDING
     one.mem_ready = False
     one.repair[0] = 9
@@ -629,7 +633,7 @@ def test_collect_rules():
     assert hub.read(hm.DIRTY(0)) == (0b101, False)
     hub.event = 0
     assert hub.collect().written == [] and hub.event == hm.EV_COLLECT_DONE
-    zero.origin[2] = 0
+    zero.origin[2] = 0b100
     hub.collect()
     assert hub.unrep[0] == 0b1000
 
@@ -639,8 +643,9 @@ def test_collect_cut_by_error_or_reset():
     hub = Hub(cfg)
     zero, one = hub.engines
     zero.repair = [m + 1 for m in range(24)]
-    zero.origin = [hm.ORIGIN_UNREPAIRABLE] * 24
+    zero.origin = [hm.ORIGIN_UNREPAIRABLE | 0b001] * 24
     one.repair = [m + 100 for m in range(24)]
+    one.origin = [0b001] * 24
     zero.pslverr_reads = {1 + 2 * 5 + 1}
     one.reset_before_read = 1 + 2 * 3
     result = hub.collect()
@@ -664,6 +669,8 @@ def test_collect_abort_after_macro():
     zero, one = hub.engines
     zero.repair = [m + 1 for m in range(24)]
     one.repair = [m + 1 for m in range(24)]
+    zero.origin = [0b001] * 24
+    one.origin = [0b001] * 24
     result = hub.collect(abort_after=26)
     assert result.aborted and len(result.written) == 26
     assert result.written[-1] == (1, 1, 2) and hub.event & hm.EV_COLLECT_DONE
@@ -755,6 +762,7 @@ def test_commands_run():
     cfg = SMALL
     hub = Hub(cfg)
     hub.engines[1].repair[4] = 0x44
+    hub.engines[1].origin[4] = 0b001
     hub.event = 0
     assert hub.write(hm.CTRL, hm.COLLECT) is False
     assert hub.store[28] == 0x44 and hub.event == hm.EV_COLLECT_DONE | hm.EV_CHANGED

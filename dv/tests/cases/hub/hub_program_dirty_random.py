@@ -28,11 +28,11 @@ def command(t, hub, bit, done):
 
 def engines_load(t, hub, mask):
     t.engine_reset(mask, 4)
-    t.engines_loaded(mask, 4_000)
+    t.wait_loaded(mask, 4_000)
     for engine in range(hub.cfg.neng):
         if mask >> engine & 1:
             for macro, (data, err) in enumerate(hub.engine_load(engine)):
-                t.engine_got(engine, macro, data, err)
+                t.eng_got(engine, macro, data, err)
 
 
 def build(t):
@@ -62,15 +62,16 @@ def build(t):
     for round_number in range(3):
         t.note(f"round {round_number}")
 
-        # field repairs, some of them pending
+        # field repairs, some of them pending and some stale copies without a field entry
         for _ in range(rng.randrange(4, 16)):
             engine, macro = rng.randrange(cfg.neng), rng.randrange(hm.MACROS)
             word = hm.random_word(rng)
-            origin = rng.choice((0, 0, 0, hm.ORIGIN_PENDING, hm.ORIGIN_UNREPAIRABLE))
+            origin = rng.choice((1, 2, 4, 0)) | rng.choice(
+                (0, 0, 0, hm.ORIGIN_PENDING, hm.ORIGIN_UNREPAIRABLE))
             hub.engines[engine].repair[macro] = word
             hub.engines[engine].origin[macro] = origin
-            t.engine_repair(engine, macro, word)
-            t.engine_origin(engine, macro, origin)
+            t.eng_repair(engine, macro, word)
+            t.eng_origin(engine, macro, origin)
         command(t, hub, hm.COLLECT, hm.EV_COLLECT_DONE)
         check(t, hub)
 

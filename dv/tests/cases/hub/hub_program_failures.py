@@ -100,3 +100,13 @@ def build(t):
     # a PROGRAM with nothing dirty ends at once
     result = program(t, hub, {})
     assert result.ops == [] and hub.event == hm.EV_PROG_DONE
+
+    # a DIRTY word with a parity error gets no record and stays DIRTY, the next
+    # DIRTY word is written
+    for (engine, macro), word in {(3, 1): 0x8311_0000, (3, 2): 0x8322_0000}.items():
+        access(t, hub, hm.STORE(engine, macro), word)
+    t.parity_error(3, 1, 1 << 3)
+    hub.corrupt(3, 1, data_flip=1 << 3)
+    result = program(t, hub, {})
+    assert result.corrupted == [(3, 1)] and [r[1:3] for r in result.records] == [(3, 2)]
+    assert hub.dirty[3 * 24 + 1] and hub.hub_err

@@ -39,7 +39,9 @@ def build(t):
         for macro, (data, err) in enumerate(hub.engine_load(engine)):
             t.eng_got(engine, macro, data, err)
     t.eng_repair(5, 7, 0x8000_0042)
+    t.eng_origin(5, 7, 0b001)
     hub.engines[5].repair[7] = 0x8000_0042
+    hub.engines[5].origin[7] = 0b001
     t.write(hm.EVENT, hm.EVENT_MASK)
     hub.write(hm.EVENT, hm.EVENT_MASK)
     t.write(hm.CTRL, hm.COLLECT)
