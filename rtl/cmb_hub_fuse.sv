@@ -174,7 +174,7 @@ module cmb_hub_fuse
   // next load read; a repair word is read only when no record waits for the store
   assign load_issue = (state_q == ST_LOAD) && (!rd_req_q || rd_ack) &&
       (32'(load_idx_q) < FUSE_WORDS) &&
-      !(load_idx_q[0] && (chk_q || rec_q || (st_req_q.valid && !store_gnt_i)));
+      !(load_idx_q[0] && (chk_q || rec_q || st_req_q.valid));
   assign load_drained = (state_q == ST_LOAD) && (32'(load_idx_q) == FUSE_WORDS) && !rd_req_q &&
       !chk_q && !rec_q && !st_req_q.valid;
 

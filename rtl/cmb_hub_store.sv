@@ -41,6 +41,7 @@ module cmb_hub_store
   logic [USER_W-1:0] access_user_q;
   req_t access_req_q;
 
+  logic [USERS-1:0][STORE_DATA_W-1:0] user_wdata;
   logic ram_req;
   logic ram_we;
   logic [RAM_ADDR_W-1:0] ram_addr;
@@ -128,11 +129,18 @@ module cmb_hub_store
     end
   end
 
-  // ram with two parity bits a word
+  // ram with two parity bits a word; the parity of every user's data is formed ahead of the
+  // grant, which a late server request decides
+  always_comb begin
+    for (int unsigned u = 0; u < USERS; u++) begin
+      user_wdata[u] = with_parity(req_i[u].wdata);
+    end
+  end
+
   assign ram_req   = (valid != '0);
   assign ram_we    = req_i[sel].write;
   assign ram_addr  = RAM_ADDR_W'(req_i[sel].addr);
-  assign ram_wdata = with_parity(req_i[sel].wdata);
+  assign ram_wdata = user_wdata[sel];
 
   cmb_hub_ram #(
       .DEPTH(NWORD),
