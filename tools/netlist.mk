@@ -37,7 +37,8 @@ HUB_RESET_TESTS ?= hub_reset_rst_mid_traffic hub_reset_trst_mid_traffic
 HUB_NETLIST    ?= $(BUILD)/$(HUB_TOP).v
 HUB_MACRO_LIB  ?= $(LIB_DIR)/fakeram7_256x34.lib
 
-# equivalence of a routed netlist, called by the layout with DESIGN_TOP and ROUTED
+# equivalence of a routed netlist, called by the layout with DESIGN_TOP, ROUTED and
+# for some designs ROUTED_HINTS, the stages of the synthesis before layout
 CLOCKS_cmb_top_small := clk_i,tck_i
 CLOCKS_cmb_lbist_top := clk_i,tck_i
 CLOCKS_cmb_hub_top   := clk_i,tck_i
@@ -95,7 +96,8 @@ netlist_equiv: $(NETLIST)
 equiv_routed:
 	@test -n "$(DESIGN_TOP)" -a -n "$(ROUTED)" || (echo "equiv_routed: set DESIGN_TOP and ROUTED"; exit 1)
 	EQUIV_DEFINES="$(DEFINES_$(DESIGN_TOP))" EQUIV_EXTRA_LIBS="$(MACRO_LIBS_$(DESIGN_TOP))" \
-	  bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS)
+	  bash tools/equiv_netlist.sh $(DESIGN_TOP) $(DESIGN_FILES) $(ROUTED) $(EQUIV_BUILD) $(DESIGN_CLOCKS) \
+	  $(ROUTED_HINTS)
 
 # logic BIST: synthesis, proof, top-level cases on the netlist and the reset from X
 lbist_synth: $(BUILD)/$(LBIST_TOP).v

@@ -28,6 +28,12 @@ hub_top       = $(filter cmb_hub_top%,$(1))
 design_defines = $(if $(call hub_top,$(1)),-D CMB_HUB_FAKERAM)
 design_libs   = $(if $(call hub_top,$(1)),--lib $(HUB_MACRO_LIB) --lef $(HUB_MACRO_LEF))
 
+# Without the synthesis stages as hints eqcheck found no relation between the
+# hub's routed registers and gave no answer, so the hub keeps them.
+stages        = $(call work,$(1))/synth/stages
+design_stages = $(if $(call hub_top,$(1)),--stages $(call stages,$(1)))
+design_hints  = $(if $(call hub_top,$(1)),ROUTED_HINTS=$(call stages,$(1)))
+
 work    = $(abspath $(BUILD))/$(1)
 netlist = $(call work,$(1))/synth/$(1).v
 
@@ -42,7 +48,7 @@ $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	rm -rf $(call work,$*)
 	mkdir -p $(call work,$*)/synth
 	$(SYNTH) --top $* $(call design_defines,$*) -F rtl/$*.f --sdc syn/cmb.sdc \
-	  $(SYNTH_FLAGS) $(call design_libs,$*) -o $(call netlist,$*) \
+	  $(SYNTH_FLAGS) $(call design_libs,$*) $(call design_stages,$*) -o $(call netlist,$*) \
 	  > $(call work,$*)/synth/synth.log 2>&1 || (tail -40 $(call work,$*)/synth/synth.log; exit 1)
 	@! grep -E "SDC-00[0-9]" $(call work,$*)/synth/synth.log || (echo "pnr: a line of syn/cmb.sdc was not applied"; exit 1)
 	@grep -E "FLOW-04[06]" $(call work,$*)/synth/synth.log
@@ -51,4 +57,5 @@ $(addprefix pnr-,$(DESIGNS)): pnr-%:
 	  SYNTH_NETLIST_FILES=$(call netlist,$*) OPENROAD_EXE=$(shell command -v $(LAYOUT)) NUM_CORES=$(NUM_CORES) \
 	  > $(call work,$*)/flow.log 2>&1 || (tail -40 $(call work,$*)/flow.log; exit 1)
 	$(MAKE) -f tools/netlist.mk equiv_routed DESIGN_TOP=$* \
-	  ROUTED=$(call work,$*)/results/asap7/$*/base/6_final.v EQUIV_BUILD=$(call work,$*)/equiv
+	  ROUTED=$(call work,$*)/results/asap7/$*/base/6_final.v EQUIV_BUILD=$(call work,$*)/equiv \
+	  $(call design_hints,$*)
