@@ -176,17 +176,16 @@ set engine_reset_max [expr {0.35 * $clk_period}]
 set_port_budget input [get_ports -quiet eng_rst_ni*] $engine_reset_max $system_in_min
 
 # hub link ports
-# The TAP behind a port samples TMS, TDI and TRST on the rising edge of TCK,
-# as the host samples tdo_o, so they get the same output budget.
-# TDO comes back from a linked port through the bypass multiplexers to the
-# next port's TDI or to tdo_o without a flop, as the scan path is built, so
-# each leg has half a TCK period from the falling edge that launches the
-# port's TDO to the rising edge that samples it. The ports' clock to TDO is
-# assumed to be at most 20% of the period at port_tdo_i, skew and wiring
-# included. A child hub's TDO passes its own return chain too, so the ports
-# behind a child hub must return TDO that much earlier. The leg has
-# 10 - 4 = 6 ns left, of which the next TAP keeps 4 ns, so the hub's
-# multiplexer chain gets 2 ns.
+# The TAP behind a port samples TMS, TDI and TRST at the rising edge of TCK,
+# as the host samples tdo_o, so they get the host's output budget.
+# The return path has no flop by design. The hub's own TDO flop and the TDO
+# of every linked port pass the bypass multiplexers to the next port's TDI or
+# to tdo_o, so each leg must settle in half a TCK period, from the falling
+# edge that launches it to the rising edge that samples it. The ports' clock
+# to TDO is assumed to be at most 20% of the period at port_tdo_i, skew and
+# wiring included, which leaves 10 - 4 = 6 ns. The next TAP keeps 4 ns of it,
+# so the multiplexer chain gets 2 ns. A child hub's TDO passes its own chain
+# as well, so the ports behind it must return TDO that much earlier.
 set hub_tdo_ports [get_ports -quiet port_tdo_i*]
 if {[llength $hub_tdo_ports]} {
   set port_tdo_max [expr {0.20 * $tck_period}]
