@@ -45,21 +45,16 @@ module cmb_hub_serve
 
   // request waiting for its grant, then two stages to the response
   slot_t hold_q;
-  logic [MACRO_IDX_W-1:0] hold_macro_q;
+  logic [STORE_ADDR_W-1:0] hold_addr_q;
   slot_t issue;
-  logic [MACRO_IDX_W-1:0] issue_macro;
+  logic [STORE_ADDR_W-1:0] issue_addr;
+  logic [NENG-1:0][STORE_ADDR_W-1:0] eng_word;
   slot_t access_q;
   slot_t read_q;
   logic [NENG-1:0] local_ack_q;
 
   logic answer;
   logic [NENG-1:0] answer_eng;
-
-  // store word of engine e, macro m
-  function automatic logic [STORE_ADDR_W-1:0] word_addr(logic [ENG_W-1:0] eng,
-                                                        logic [MACRO_IDX_W-1:0] macro);
-    return STORE_ADDR_W'(32'(eng) * MACROS + 32'(macro));
-  endfunction
 
   function automatic logic [ENG_W-1:0] round_robin(logic [NENG-1:0] mask, logic [ENG_W-1:0] last);
     logic [ENG_W-1:0] first;
@@ -84,6 +79,7 @@ module cmb_hub_serve
   always_comb begin
     for (int unsigned e = 0; e < NENG; e++) begin
       in_range[e] = 32'(fuse_addr_i[e]) < MACROS;
+      eng_word[e] = STORE_ADDR_W'(e * MACROS) + STORE_ADDR_W'(fuse_addr_i[e]);
       busy[e] = (hold_q.valid && 32'(hold_q.eng) == e) || (access_q.valid && 32'(access_q.eng) == e) ||
           (read_q.valid && 32'(read_q.eng) == e) || local_ack_q[e];
     end
@@ -96,13 +92,13 @@ module cmb_hub_serve
 
   // a held request goes first; a new pick is presented only in its cycle
   always_comb begin
-    issue       = hold_q;
-    issue_macro = hold_macro_q;
+    issue      = hold_q;
+    issue_addr = hold_addr_q;
     if (!hold_q.valid) begin
       issue.valid = (cand != '0);
       issue.eng   = pick;
       issue.cut   = 1'b0;
-      issue_macro = fuse_addr_i[pick];
+      issue_addr  = eng_word[pick];
     end
     issue.cut = issue.cut || !eng_rst_ni[issue.eng] || !ready_i;
   end
@@ -111,26 +107,26 @@ module cmb_hub_serve
     store_req_o       = '0;
     store_req_o.valid = issue.valid;
     store_req_o.serve = 1'b1;
-    store_req_o.addr  = word_addr(issue.eng, issue_macro);
+    store_req_o.addr  = issue_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q       <= '0;
-      hold_q       <= '0;
-      hold_macro_q <= '0;
-      access_q     <= '0;
-      read_q       <= '0;
-      local_ack_q  <= '0;
+      last_q      <= '0;
+      hold_q      <= '0;
+      hold_addr_q <= '0;
+      access_q    <= '0;
+      read_q      <= '0;
+      local_ack_q <= '0;
     end else begin
       if (!hold_q.valid && cand != '0) begin
         last_q <= pick;
       end
       hold_q.valid <= issue.valid && !store_gnt_i;
       if (issue.valid && !store_gnt_i) begin
-        hold_q.eng   <= issue.eng;
-        hold_q.cut   <= issue.cut;
-        hold_macro_q <= issue_macro;
+        hold_q.eng  <= issue.eng;
+        hold_q.cut  <= issue.cut;
+        hold_addr_q <= issue_addr;
       end
       access_q       <= issue;
       access_q.valid <= issue.valid && store_gnt_i;
