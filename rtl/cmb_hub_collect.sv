@@ -95,6 +95,7 @@ module cmb_hub_collect
   logic                                   st_perr_q;
   logic    [            31:0]             repair_q;
   logic                                   pending_bit_q;
+  logic                                   field_bit_q;
   logic                                   unrep_bit_q;
   logic                                   dec_q;
   logic    [STORE_ADDR_W-1:0]             dec_addr_q;
@@ -324,12 +325,16 @@ module cmb_hub_collect
     if (latch_repair) repair_q <= ebus_rsp_i.rdata;
     if (latch_origin) begin
       pending_bit_q <= ebus_rsp_i.rdata[ENG_ORIGIN_PENDING];
+      field_bit_q   <= |ebus_rsp_i.rdata[ENG_ORIGIN_FIELD_MSB:0];
       unrep_bit_q   <= ebus_rsp_i.rdata[ENG_ORIGIN_UNREPAIRABLE];
     end
   end
 
   // decision on the store word, one cycle after both reads and the store read are in
+  // A word whose entries all came from the fuse port is left alone, because after a load the
+  // engine may still hold a word it was served before, which is no field repair.
   logic held_bit;
+  logic dec_take;
   logic dec_write;
 
   always_comb begin
@@ -339,7 +344,8 @@ module cmb_hub_collect
     end
   end
 
-  assign dec_write = dec_q && !pending_bit_q && !st_perr_q && !held_bit && repair_q != st_word_q;
+  assign dec_take  = dec_q && !pending_bit_q && field_bit_q && !held_bit;
+  assign dec_write = dec_take && !st_perr_q && repair_q != st_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,7 +446,7 @@ module cmb_hub_collect
       done_o       <= finish;
       err_o        <= skip;
       changed_o    <= st_q == S_WRITE && store_gnt_i;
-      parity_err_o <= dec_q && st_perr_q && !pending_bit_q && !held_bit;
+      parity_err_o <= dec_take && st_perr_q;
     end
   end
 
@@ -455,7 +461,8 @@ module cmb_hub_collect
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_req_o.valid && store_req_o.write |-> !held_i[store_req_o.addr[WORD_W-1:0]]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_q |-> st_q == S_IDLE);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_write |-> !pending_bit_q && !st_perr_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   dec_write |-> !pending_bit_q && field_bit_q && !st_perr_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    store_req_o.valid |-> 32'(store_req_o.addr) < NWORD);
 

@@ -173,6 +173,7 @@ package cmb_hub_pkg;
   localparam logic [ENG_ADDR_W-1:0] ENG_REPAIR0 = 12'h180;
   localparam logic [ENG_ADDR_W-1:0] ENG_ORIGIN0 = 12'h480;
   localparam int unsigned ENG_STATUS_MEM_READY = 2;
+  localparam int unsigned ENG_ORIGIN_FIELD_MSB = 2;
   localparam int unsigned ENG_ORIGIN_PENDING = 4;
   localparam int unsigned ENG_ORIGIN_UNREPAIRABLE = 5;
 
