@@ -697,11 +697,11 @@ transfer in flight, drops ``repair_ready_o`` and reloads the fuses at its
 release. Fuse requests wait until the store is ready again. A fuse program
 request in flight is withdrawn, so the array may hold a partly written
 record, which the next load classifies as bad. ``pready_o`` is low during the
-reset, so a transfer whose setup phase falls in the reset completes after it.
-A transfer whose setup phase came before the reset and whose access phase
-goes on after it is answered with ``PSLVERR`` in its first access cycle after
-the reset, and changes nothing, because the hub cannot tell whether it acted
-before the reset.
+reset. A transfer whose access phase goes on across the release of ``rst_ni``
+is answered with ``PSLVERR`` in its first access cycle after the release and
+changes nothing, because the hub cannot tell whether it acted before the
+reset. A transfer whose setup phase comes after the release is served as
+usual.
 The bridge's engine half is reset, so an access from the TAP side is aborted
 with ACC_ERR.
 

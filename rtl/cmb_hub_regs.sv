@@ -127,9 +127,13 @@ module cmb_hub_regs
   logic                        region_unmapped;
   logic         [   ENG_W-1:0] region_eng;
   logic                        pass_in_reset;
+  logic                        apb_orphan;
   logic                        apb_done;
 
-  assign apb_take = psel_i & ~apb_req_q & ~apb_ready_q;
+  // An access phase with no setup taken is a transfer that rst_ni cut. It may have acted before
+  // the reset, so it is answered with an error and never carried out again.
+  assign apb_take   = psel_i & ~penable_i & ~apb_req_q & ~apb_ready_q;
+  assign apb_orphan = psel_i & penable_i & ~apb_req_q & ~apb_ready_q;
   assign region = paddr_i[15:12];
   assign region_pass = region != '0 && 32'(region) <= NENG;
   assign region_unmapped = 32'(region) > NENG;
@@ -510,7 +514,7 @@ module cmb_hub_regs
       tap_err_q   <= 1'b0;
       tap_rdata_q <= '0;
     end else begin
-      apb_ready_q <= apb_done || pass_in_reset;
+      apb_ready_q <= apb_done || pass_in_reset || apb_orphan;
       tap_ack_q   <= tap_reg_done || (win_done && win_tap_q);
       if (apb_reg_done) begin
         apb_err_q   <= refuse;
@@ -518,7 +522,7 @@ module cmb_hub_regs
       end else if (win_done && !win_tap_q) begin
         apb_err_q   <= !win_write_q && store_rsp_i.perr;
         apb_rdata_q <= win_write_q ? '0 : store_rsp_i.rdata;
-      end else if (pass_in_reset) begin
+      end else if (pass_in_reset || apb_orphan) begin
         apb_err_q   <= 1'b1;
         apb_rdata_q <= '0;
       end else if (apb_pass_q && pass_rsp_i.done) begin

@@ -29,10 +29,11 @@ def build(t):
     t.wait_ready(3000)
     t.check_hub(hub)
 
-    # a transfer whose setup falls in the reset completes after it
+    # a transfer whose access phase runs on across the release is answered with
+    # an error in its first access cycle after it and changes nothing
     t.reset_bg(1, 20)
     t.idle(3)
-    t.read(hm.ID, hm.ID_VALUE)
+    t.read(hm.ID, 0, err=1)
     t.access_cycles(16, 30)
     hub.power_on()
     t.bg_wait()
