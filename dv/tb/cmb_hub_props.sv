@@ -317,6 +317,8 @@ module cmb_hub_props
   end
 
 `ifdef HUB_COVER
+  // the link harness stops clk_i and the repair harness stops tck_i
+`ifdef HUB_LINK
   always @(negedge tck_i) begin
     if (trst_ni) begin
       c_join : cover (joined != '0);
@@ -328,7 +330,7 @@ module cmb_hub_props
   always_comb begin
     c_linked_shift : cover (active != '0 && host_state == 4'd4);
   end
-
+`else
   always @(posedge clk_i) begin
     if (rst_ni) begin
       c_pg_repair : cover (pg_new && pg_odd);
@@ -340,6 +342,7 @@ module cmb_hub_props
       c_bus_reset : cover (stuck_q != '0);
     end
   end
+`endif
 `endif
 `else
   // links

@@ -2,6 +2,7 @@
 link
 follow
 program
+marker
 collect
 serve
 ebus
@@ -12,13 +13,15 @@ cover_repair
 link: mode prove
 follow: mode prove
 program: mode prove
+marker: mode prove
 collect: mode prove
 serve: mode prove
 ebus: mode prove
 cover_link: mode cover
 cover_link: depth 80
 cover_repair: mode cover
-cover_repair: depth 90
+cover_repair: depth 130
+cover_repair: skip 80
 link: multiclock on
 follow: multiclock on
 cover_link: multiclock on
@@ -27,6 +30,7 @@ cover_link: multiclock on
 link: abc pdr
 follow: abc pdr
 program: abc pdr
+marker: abc pdr
 collect: abc pdr
 serve: abc pdr
 ebus: abc pdr
@@ -38,7 +42,8 @@ cover_repair: smtbmc yices
 # one-expression form, and HUB_CHECK picks the checker's assertions of the task
 link: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=3 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 follow: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=4 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
-program: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=120 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+program: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=56 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+marker: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=64 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 collect: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=128 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 serve: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=1792 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 ebus: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=2048 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
