@@ -19,6 +19,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "status"
 COPIED = ["rtl", "dv", "include"]
 SOURCE = re.compile(r"\.(sv|svh|v|vh|f)$")
 FAIL_LINE = re.compile(r"\bFAIL\b")
+# failures that the unit runner counts too, among them a concurrent assertion in the RTL
+ERROR_LINE = re.compile(r"%Error|\bError\b|[Aa]ssertion failed")
 MAX_WAIVERS = 2
 
 
@@ -283,7 +285,7 @@ def simulate(args, folder, test):
     if code is None:
         return "timeout", took, f"wall clock over {args.timeout} s"
     with open(sim_log, errors="replace") as handle:
-        failed = any(FAIL_LINE.search(line) for line in handle)
+        failed = any(FAIL_LINE.search(line) or ERROR_LINE.search(line) for line in handle)
     if code != 0 or failed:
         return "fail", took, first_failure(sim_log, code)
     return "pass", took, ""
