@@ -262,6 +262,7 @@ module cmb_hub_fuse
             cmd_q       <= CMD_RELOAD;
             ready_q     <= 1'b0;
             clear_idx_q <= '0;
+            load_idx_q  <= '0;
           end else if (prog_i) begin
             cmd_q        <= CMD_PROGRAM;
             abort_q      <= 1'b0;
@@ -278,8 +279,7 @@ module cmb_hub_fuse
           if (st_gnt) begin
             clear_idx_q <= clear_idx_q + 1'b1;
             if (32'(clear_idx_q) == NWORD - 1) begin
-              state_q    <= ST_LOAD;
-              load_idx_q <= '0;
+              state_q <= ST_LOAD;
             end
           end
         end
