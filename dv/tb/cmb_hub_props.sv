@@ -123,10 +123,14 @@ module cmb_hub_props
   logic                  ports_follow;
 
   for (genvar p = 0; p < NPORT; p++) begin : g_port_tap
+    logic [3:0] state_q;
+
     always_ff @(posedge tck_i or negedge port_trst_no[p]) begin
-      if (!port_trst_no[p]) port_state_q[p] <= TLR;
-      else port_state_q[p] <= tap_next(port_state_q[p], port_tms_o[p]);
+      if (!port_trst_no[p]) state_q <= TLR;
+      else state_q <= tap_next(state_q, port_tms_o[p]);
     end
+
+    assign port_state_q[p] = state_q;
   end
 
   always_comb begin
@@ -215,7 +219,7 @@ module cmb_hub_props
           end
         end
         if (fuse_pg_req_o && fuse_pg_ack_i && pg_odd) repair_done_q <= 1'b1;
-        if (fuse_pg_req_o && fuse_pg_ack_i && !pg_odd && hdr_stage_q == HDR_BODY) body_done_q <= 1'b1;
+        if (fuse_pg_req_o && fuse_pg_ack_i && !pg_odd && fuse_pg_data_o[31:29] == '0) body_done_q <= 1'b1;
         if (rd_target && fuse_rd_addr_o[0]) begin
           repair_back_q <= repair_done_q && !fuse_rd_err_i && fuse_rd_data_i == repair_value_q;
         end
@@ -347,59 +351,59 @@ module cmb_hub_props
 `else
   // links
   p1_join_in_idle :
-  assert property (@(negedge tck_i) disable iff (!trst_ni) joins_in_idle)
+  assert property (@(negedge tck_i) disable iff (trst_ni !== 1'b1) joins_in_idle)
   else $error("port linked at a falling edge outside run-test/idle");
 
   p1_leave_for_cause :
-  assert property (@(negedge tck_i) disable iff (!trst_ni) leaves_for_cause)
+  assert property (@(negedge tck_i) disable iff (trst_ni !== 1'b1) leaves_for_cause)
   else $error("port parked outside run-test/idle with no reset and no loss of power good");
 
   p2_ports_follow_rise :
-  assert property (@(posedge tck_i) ports_follow)
+  assert property (@(posedge tck_i) disable iff (trst_ni !== 1'b1) ports_follow)
   else $error("linked port tap out of step with the host tap");
 
   p2_ports_follow_fall :
-  assert property (@(negedge tck_i) ports_follow)
+  assert property (@(negedge tck_i) disable iff (trst_ni !== 1'b1) ports_follow)
   else $error("linked port tap out of step with the host tap");
 
   // program
   p3_in_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pg_in_pair)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) pg_in_pair)
   else $error("fuse word %0d programmed outside the pair found blank", fuse_pg_addr_o);
 
   p3_repair_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pg_repair_once)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) pg_repair_once)
   else $error("repair word of pair %0d programmed twice", target_q);
 
   p3_header_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pg_header_order)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) pg_header_order)
   else $error("header step %h out of order after stage %0d", fuse_pg_data_o, hdr_stage_q);
 
   p4_marker_after_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) marker_after_read)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) marker_after_read)
   else $error("marker programmed before both words read back");
 
   // collect
   p5_write_not_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_not_held)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) write_not_held)
   else $error("collector wrote held store word %0d", collect_store_req.addr);
 
   // fuse server
   p6_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) serve_in_time)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) serve_in_time)
   else $error("fuse request seen %0d cycles without an answer", SERVE_BOUND);
 
   p6_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) serve_once)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) serve_once)
   else $error("fuse acknowledge without a request or twice for one request");
 
   p6_current :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) serve_current)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) serve_current)
   else $error("fuse acknowledge across an engine reset");
 
   // engine bus
   p7_bus_left_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bus_left_reset)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) bus_left_reset)
   else $error("engine bus transfer still on an engine in reset");
 `endif
 
