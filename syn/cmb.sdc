@@ -200,7 +200,7 @@ if {[llength $hub_tdo_ports]} {
 
   # Power good is asynchronous to TCK. A low level clears the port's
   # synchronizer at once and a rise passes its two flops, so no path from it
-  # is timed. The delays are there so that every port has them.
+  # is timed. It still gets delays, as every port does.
   set_input_delay -max $tap_in_max -clock tck_i -clock_fall $ready_inputs
   set_input_delay -min $tap_in_min -clock tck_i -clock_fall $ready_inputs
   set_false_path -from $ready_inputs
