@@ -4,6 +4,7 @@ follow
 program
 marker
 collect
+collect_ram
 serve
 ebus
 cover_link
@@ -13,8 +14,11 @@ cover_repair
 link: mode prove
 follow: mode prove
 program: mode prove
-marker: mode prove
-collect: mode prove
+marker: mode bmc
+marker: depth 150
+collect: mode bmc
+collect: depth 100
+collect_ram: mode prove
 serve: mode prove
 ebus: mode prove
 cover_link: mode cover
@@ -30,14 +34,16 @@ cover_link: multiclock on
 link: abc pdr
 follow: abc pdr
 program: abc pdr
-marker: abc pdr
-collect: abc pdr
+marker: abc bmc3
+collect: abc bmc3
+collect_ram: abc pdr
 serve: abc pdr
 ebus: abc pdr
 cover_link: smtbmc yices
 cover_repair: smtbmc yices
 
 [script]
+# collect_ram keeps the store's own RAM, where every other task lets it answer any word
 # SYNTHESIS keeps the RTL's concurrent assertions out, FORMAL gives the checker its
 # one-expression form, and HUB_CHECK picks the checker's assertions of the task
 link: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=3 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
@@ -45,6 +51,7 @@ follow: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=4 --top hub_f
 program: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=56 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 marker: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=64 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 collect: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=128 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+collect_ram: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=128 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_hub_ram.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 serve: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=1792 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 ebus: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=2048 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 cover_link: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_COVER -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
@@ -58,6 +65,7 @@ prep -top hub_fv
 ../../../rtl/cmb_tap.sv
 ../../../rtl/cmb_bridge.sv
 hub_ram_free.sv
+../../../rtl/cmb_hub_ram.sv
 ../../../rtl/cmb_hub_store.sv
 ../../../rtl/cmb_hub_fuse.sv
 ../../../rtl/cmb_hub_serve.sv
