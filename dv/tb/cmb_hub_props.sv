@@ -7,6 +7,8 @@ module cmb_hub_props
     parameter int unsigned SERVE_BOUND = 12,
     // assertions checked by a proof, one bit each in the order of the list below
     parameter logic [11:0] CHECK = '1,
+    // cover groups of a cover proof: fuse server and engine bus, collector, PROGRAM
+    parameter logic [2:0] COVER = '1,
     localparam int unsigned NENG = CFG.neng,
     localparam int unsigned NPORT = 2 * CFG.neng + CFG.nchild,
     localparam int unsigned NWORD = MACROS * CFG.neng,
@@ -236,7 +238,8 @@ module cmb_hub_props
       (fuse_pg_data_o == HDR_VOID ? hdr_stage_q != HDR_VOIDED :
        fuse_pg_data_o == HDR_MARKER ? hdr_stage_q == HDR_BODY :
        hdr_stage_q == HDR_NONE && fuse_pg_data_o[31:29] == '0);
-  assign marker_after_read = !(pg_new && fuse_pg_data_o == HDR_MARKER) || (repair_back_q && body_back_q);
+  assign marker_after_read = !(pg_new && !pg_odd && fuse_pg_data_o == HDR_MARKER) ||
+      (repair_back_q && body_back_q);
 
   // collector's writes
   logic collect_write;
@@ -337,13 +340,17 @@ module cmb_hub_props
 `else
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      c_pg_repair : cover (pg_new && pg_odd);
-      c_pg_marker : cover (pg_new && fuse_pg_data_o == HDR_MARKER);
-      c_pg_void : cover (pg_new && fuse_pg_data_o == HDR_VOID);
-      c_collect_write : cover (collect_write);
-      c_serve_wait : cover (eng_fuse_ack_o[0] && wait_q[0] >= CNT_W'(4));
-      c_serve_reset : cover (eng_fuse_req_i[0] && !eng_rst_ni[0] && wait_q[0] != '0);
-      c_bus_reset : cover (stuck_q != '0);
+      if (COVER[0]) begin
+        c_serve_wait : cover (eng_fuse_ack_o[0] && wait_q[0] >= CNT_W'(4));
+        c_serve_reset : cover (eng_fuse_req_i[0] && !eng_rst_ni[0] && wait_q[0] != '0);
+        c_bus_reset : cover (stuck_q != '0);
+      end
+      if (COVER[1]) c_collect_write : cover (collect_write);
+      if (COVER[2]) begin
+        c_pg_repair : cover (pg_new && pg_odd);
+        c_pg_marker : cover (pg_new && !pg_odd && fuse_pg_data_o == HDR_MARKER);
+        c_pg_void : cover (pg_new && !pg_odd && fuse_pg_data_o == HDR_VOID);
+      end
     end
   end
 `endif

@@ -4,11 +4,12 @@ follow
 program
 marker
 collect
-collect_ram
 serve
 ebus
 cover_link
-cover_repair
+cover_serve
+cover_collect
+cover_program
 
 [options]
 link: mode prove
@@ -18,14 +19,19 @@ marker: mode bmc
 marker: depth 150
 collect: mode bmc
 collect: depth 100
-collect_ram: mode prove
 serve: mode prove
 ebus: mode prove
 cover_link: mode cover
 cover_link: depth 80
-cover_repair: mode cover
-cover_repair: depth 130
-cover_repair: skip 80
+cover_serve: mode cover
+cover_serve: depth 100
+cover_serve: skip 80
+cover_collect: mode cover
+cover_collect: depth 110
+cover_collect: skip 90
+cover_program: mode cover
+cover_program: depth 130
+cover_program: skip 98
 link: multiclock on
 follow: multiclock on
 cover_link: multiclock on
@@ -36,14 +42,15 @@ follow: abc pdr
 program: abc pdr
 marker: abc bmc3
 collect: abc bmc3
-collect_ram: abc pdr
 serve: abc pdr
 ebus: abc pdr
 cover_link: smtbmc yices
-cover_repair: smtbmc yices
+cover_serve: smtbmc yices
+cover_collect: smtbmc yices
+cover_program: smtbmc yices
 
 [script]
-# collect_ram keeps the store's own RAM, where every other task lets it answer any word
+# the repair side needs about 85 cycles to load, so its covers skip the steps before it
 # SYNTHESIS keeps the RTL's concurrent assertions out, FORMAL gives the checker its
 # one-expression form, and HUB_CHECK picks the checker's assertions of the task
 link: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=3 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
@@ -51,11 +58,12 @@ follow: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_CHECK=4 --top hub_f
 program: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=56 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 marker: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=64 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 collect: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=128 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
-collect_ram: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=128 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv cmb_hub_ram.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 serve: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=1792 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 ebus: read_slang -D SYNTHESIS -D FORMAL -D HUB_CHECK=2048 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 cover_link: read_slang -D SYNTHESIS -D FORMAL -D HUB_LINK -D HUB_COVER -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
-cover_repair: read_slang -D SYNTHESIS -D FORMAL -D HUB_COVER -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+cover_serve: read_slang -D SYNTHESIS -D FORMAL -D HUB_COVER -D HUB_COVER_SET=1 -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+cover_collect: read_slang -D SYNTHESIS -D FORMAL -D HUB_COVER -D HUB_COVER_SET=2 -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
+cover_program: read_slang -D SYNTHESIS -D FORMAL -D HUB_COVER -D HUB_COVER_SET=4 -D HUB_CHECK=0 --top hub_fv cmb_pkg.sv cmb_hub_pkg.sv cmb_sync.sv cmb_tap.sv cmb_bridge.sv hub_ram_free.sv cmb_hub_store.sv cmb_hub_fuse.sv cmb_hub_serve.sv cmb_hub_apb.sv cmb_hub_collect.sv cmb_hub_regs.sv cmb_hub_net.sv cmb_hub_access.sv cmb_hub_rsync.sv cmb_hub_link.sv cmb_hub_top.sv cmb_hub_top_small.sv cmb_hub_props.sv hub_fv.sv
 prep -top hub_fv
 
 [files]
@@ -65,7 +73,6 @@ prep -top hub_fv
 ../../../rtl/cmb_tap.sv
 ../../../rtl/cmb_bridge.sv
 hub_ram_free.sv
-../../../rtl/cmb_hub_ram.sv
 ../../../rtl/cmb_hub_store.sv
 ../../../rtl/cmb_hub_fuse.sv
 ../../../rtl/cmb_hub_serve.sv

@@ -5,6 +5,9 @@
 `ifndef HUB_BOUND
 `define HUB_BOUND 12
 `endif
+`ifndef HUB_COVER_SET
+`define HUB_COVER_SET 3'b111
+`endif
 
 module hub_fv
   import cmb_hub_pkg::*;
@@ -215,7 +218,8 @@ module hub_fv
   bind cmb_hub_top cmb_hub_props #(
       .CFG        (CFG),
       .SERVE_BOUND(`HUB_BOUND),
-      .CHECK      (`HUB_CHECK)
+      .CHECK      (`HUB_CHECK),
+      .COVER      (`HUB_COVER_SET)
   ) u_props (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
