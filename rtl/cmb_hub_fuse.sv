@@ -44,7 +44,8 @@ module cmb_hub_fuse
     output logic                           load_err_o,
     output logic                           prog_done_o,
     output logic                           prog_fail_o,
-    output logic                           fuse_full_o
+    output logic                           fuse_full_o,
+    output logic                           parity_err_o
 );
 
   localparam int unsigned NENG = CFG.neng;
@@ -152,6 +153,7 @@ module cmb_hub_fuse
   logic prog_done_q;
   logic prog_fail_q;
   logic fuse_full_q;
+  logic parity_err_q;
 
   assign dirty_pad = (2 ** WORD_IDX_W)'(dirty_i);
   assign rd_ack = rd_req_q && fuse_rd_ack_i;
@@ -244,12 +246,14 @@ module cmb_hub_fuse
       prog_done_q  <= 1'b0;
       prog_fail_q  <= 1'b0;
       fuse_full_q  <= 1'b0;
+      parity_err_q <= 1'b0;
     end else begin
-      load_done_q <= 1'b0;
-      load_err_q  <= 1'b0;
-      prog_done_q <= 1'b0;
-      prog_fail_q <= 1'b0;
-      fuse_full_q <= 1'b0;
+      load_done_q  <= 1'b0;
+      load_err_q   <= 1'b0;
+      prog_done_q  <= 1'b0;
+      prog_fail_q  <= 1'b0;
+      fuse_full_q  <= 1'b0;
+      parity_err_q <= 1'b0;
 
       if (abort_i && cmd_q == CMD_PROGRAM) begin
         abort_q <= 1'b1;
@@ -320,13 +324,20 @@ module cmb_hub_fuse
           end
         end
 
-        // a store word with a parity error is never fused
+        // a store word with a parity error is never fused; it stays dirty and the walk goes on
         ST_WORD: begin
           if (store_rsp_i.valid) begin
             repair_q <= store_rsp_i.rdata;
             if (store_rsp_i.perr) begin
-              prog_fail_q <= 1'b1;
-              state_q     <= ST_END;
+              parity_err_q <= 1'b1;
+              walk_idx_q   <= walk_idx_q + 1'b1;
+              if (32'(walk_macro_q) == MACROS - 1) begin
+                walk_macro_q <= '0;
+                walk_eng_q   <= walk_eng_q + 1'b1;
+              end else begin
+                walk_macro_q <= walk_macro_q + 1'b1;
+              end
+              state_q <= ST_FIND;
             end else begin
               state_q <= ST_HEADER;
             end
@@ -598,6 +609,7 @@ module cmb_hub_fuse
   assign prog_done_o    = prog_done_q;
   assign prog_fail_o    = prog_fail_q;
   assign fuse_full_o    = fuse_full_q;
+  assign parity_err_o   = parity_err_q;
 
 `ifndef SYNTHESIS
   // read-backs passed in this attempt

@@ -57,6 +57,10 @@ module cmb_hub_store
   logic rsp_perr_q;
   logic [DATA_W-1:0] rsp_data_q;
 
+  logic served_q;
+  logic [STORE_ADDR_W-1:0] served_addr_q;
+  logic served_perr_q;
+  logic write_hit;
   logic [NWORD-1:0] dirty_q;
   logic [NWORD-1:0] held_q;
 
@@ -197,22 +201,35 @@ module cmb_hub_store
     end
   end
 
-  // flags
+  // flags; a served word's HELD follows its answer a cycle later, so that a write granted
+  // between the read and the answer marks the engine's copy as old
+  assign write_hit = access_req_q.valid && access_req_q.write &&
+      (access_req_q.addr == served_addr_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dirty_q <= '0;
-      held_q  <= '0;
-    end else if (access_req_q.valid) begin
+      served_q      <= 1'b0;
+      served_addr_q <= '0;
+      served_perr_q <= 1'b0;
+      dirty_q       <= '0;
+      held_q        <= '0;
+    end else begin
+      served_q <= access_req_q.valid && access_req_q.serve;
+      if (access_req_q.valid && access_req_q.serve) begin
+        served_addr_q <= access_req_q.addr;
+        served_perr_q <= old_perr;
+      end
       for (int unsigned w = 0; w < NWORD; w++) begin
-        if (access_req_q.addr == STORE_ADDR_W'(w)) begin
+        if (served_q && served_addr_q == STORE_ADDR_W'(w)) begin
+          held_q[w] <= served_perr_q || write_hit;
+        end
+        if (access_req_q.valid && access_req_q.addr == STORE_ADDR_W'(w)) begin
           if (access_req_q.clr_dirty) begin
             dirty_q[w] <= 1'b0;
           end else if (access_req_q.set_dirty && changed) begin
             dirty_q[w] <= 1'b1;
           end
-          if (access_req_q.serve) begin
-            held_q[w] <= old_perr;
-          end else if (access_req_q.clr_held) begin
+          if (access_req_q.clr_held) begin
             held_q[w] <= 1'b0;
           end else if (access_req_q.set_held) begin
             held_q[w] <= 1'b1;

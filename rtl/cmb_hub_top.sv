@@ -121,6 +121,7 @@ module cmb_hub_top
   logic                          prog_done_evt;
   logic                          prog_fail_evt;
   logic                          fuse_full_evt;
+  logic                          fuse_parity_evt;
   logic                          serve_parity_evt;
   logic                          collect_busy;
   logic                          collect_periodic;
@@ -256,7 +257,8 @@ module cmb_hub_top
       .load_err_o     (load_err_evt),
       .prog_done_o    (prog_done_evt),
       .prog_fail_o    (prog_fail_evt),
-      .fuse_full_o    (fuse_full_evt)
+      .fuse_full_o    (fuse_full_evt),
+      .parity_err_o   (fuse_parity_evt)
   );
 
   cmb_hub_serve #(
@@ -362,7 +364,7 @@ module cmb_hub_top
     regs_in.prog_done        = prog_done_evt;
     regs_in.prog_fail        = prog_fail_evt;
     regs_in.fuse_full        = fuse_full_evt;
-    regs_in.parity_err       = serve_parity_evt | collect_parity_evt;
+    regs_in.parity_err       = serve_parity_evt | collect_parity_evt | fuse_parity_evt;
     regs_in.link_refused     = refused_pulse_clk & ~refused_pulse_q;
     regs_in.link_lost        = lost_pulse_clk & ~lost_pulse_q;
   end

@@ -68,6 +68,7 @@ module tb;
   logic prog_done;
   logic prog_fail;
   logic fuse_full;
+  logic parity_err;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -126,7 +127,8 @@ module tb;
       .load_err_o    (load_err),
       .prog_done_o   (prog_done),
       .prog_fail_o   (prog_fail),
-      .fuse_full_o   (fuse_full)
+      .fuse_full_o   (fuse_full),
+      .parity_err_o  (parity_err)
   );
 
   // fuse array: programming ORs in the bits that are not stuck at zero
@@ -190,6 +192,7 @@ module tb;
   int n_prog_done;
   int n_prog_fail;
   int n_fuse_full;
+  int n_parity;
   always @(posedge clk) begin
     if (rst_n) begin
       n_load_done += int'(load_done);
@@ -197,6 +200,7 @@ module tb;
       n_prog_done += int'(prog_done);
       n_prog_fail += int'(prog_fail);
       n_fuse_full += int'(fuse_full);
+      n_parity += int'(parity_err);
     end
   end
 
@@ -206,12 +210,14 @@ module tb;
     n_prog_done = 0;
     n_prog_fail = 0;
     n_fuse_full = 0;
+    n_parity    = 0;
   endtask
 
   // reference model
   logic [31:0] e_fmem[FW];
   logic [31:0] e_store[NWORD];
   bit e_dirty[NWORD];
+  bit e_corrupt[NWORD];
   int e_next;
   int e_errcnt;
   bit e_full;
@@ -328,7 +334,7 @@ module tb;
     for (int w = 0; w < NWORD; w++) begin
       int failures;
       int outcome;
-      if (!e_dirty[w]) begin
+      if (!e_dirty[w] || e_corrupt[w]) begin
         continue;
       end
       if (abort_after >= 0 && records >= abort_after) begin
@@ -705,17 +711,17 @@ module tb;
       `MISMATCH($sformatf("PROGRAM with no dirty word programmed the array"));
     end
 
-    // a dirty word with a parity error is never fused
+    // a dirty word with a parity error is passed by and stays dirty
     blank_array();
     do_reload("parity load");
     win_write(5, 32'h0000_00A5);
+    win_write(7, 32'h0000_5A00);
     `STORE_MEM[5][3] = ~`STORE_MEM[5][3];
-    programs = 0;
-    clear_events();
-    pulse(prog);
-    wait_idle("parity program");
-    if (programs != 0 || n_prog_fail != 1 || n_prog_done != 1 || !dirty[5]) begin
-      `MISMATCH($sformatf("a store word with a parity error was fused or left no PROG_FAIL"));
+    e_corrupt[5] = 1'b1;
+    do_program("parity program", -1);
+    e_corrupt[5] = 1'b0;
+    if (n_parity != 1 || !dirty[5]) begin
+      `MISMATCH($sformatf("%0d PARITY_ERR events, DIRTY of the bad word %b", n_parity, dirty[5]));
     end
   endtask
 
