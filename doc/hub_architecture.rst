@@ -89,15 +89,18 @@ urgent and is served before the server, so the last of three waiting users
 is still granted in its ninth cycle. A user holds its request until the
 grant.
 
-An access takes two cycles to answer. The RAM is read (and written, for a
-write) in the grant cycle. In the next cycle the word before the access is
-checked for parity and the flags of the word are updated, and in the cycle
-after that the response reaches its user. Every response carries the word as
-it stood before the access with its parity result. A write sets DIRTY only
-when its request asks for it and the word changed or had a parity error, so
-the register window's write and the collector's write need one access each.
-A read by the server sets HELD when the word has a parity error and clears
-it otherwise.
+An access takes two cycles to answer. Each user's write parity is formed
+ahead of the grant. The RAM is read (and written, for a write) in the grant
+cycle. In the next cycle the word before the access is checked for parity and
+DIRTY is updated, and in the cycle after that the response reaches its user.
+Every response carries the word as it stood before the access with its parity
+result, a write's included. A write sets DIRTY only when its request asks for
+it and the word changed or had a parity error, so the register window's
+write and the collector's write need one access each. The HELD bit of a word
+read by the server is updated one cycle later than DIRTY. It is set when the
+word had a parity error or when a write to the same word was granted in the
+cycle after the read, because the engine then holds the word from before the
+write, and cleared otherwise.
 
 Fuse controller
 ---------------
@@ -125,10 +128,12 @@ never overlap.
    ================ ================================================================
 
 During the load the next read is launched in the cycle of the previous
-acknowledge, so the request rises in the cycle after it. Each pair is
-classified one cycle after its repair word arrives, and a valid record then
-asks the store for one write. At most one record waits for the store, and
-the load holds its next read while that write is not granted.
+acknowledge, so the request rises in the cycle after it. The field checks and
+the CRC of a pair are computed in the cycle after its repair word arrives and
+registered, and a valid record asks the store for one write in the cycle
+after that. The
+next repair word is read only when no record is still on its way to the
+store.
 
 A record attempt is a fixed sequence of fuse operations, each checked in
 ``ST_CHECK`` before the next is launched.
@@ -151,25 +156,26 @@ A record attempt is a fixed sequence of fuse operations, each checked in
    ``OP_PG_VOID``  program ``2k`` a retry at the next pair, or PROG_FAIL after the second
    =============== ============== ===========================================================
 
-A DIRTY word whose store read shows a parity error is never fused. PROGRAM
-then raises PROG_FAIL and ends. ABORT is kept until the record in progress,
-with its retry, has ended, and an ABORT that comes before the first record
-ends the command after that record.
+A DIRTY word whose store read shows a parity error is never fused. It raises
+PARITY_ERR, stays DIRTY, and the walk goes on with the next DIRTY word. ABORT
+is kept until the record in progress, with its retry, has ended, and an ABORT
+that comes before the first record ends the command after that record.
 
 Fuse server
 -----------
 
 ``cmb_hub_serve`` takes a request when its engine is out of reset, the store
-is ready and the engine has no earlier request in the server. It picks one
-engine a cycle in round robin and presents its store read. A pick that is not
+is ready and the engine has no earlier request in the server. Each engine's
+store address is formed ahead of the pick. The server picks one engine a cycle
+in round robin and presents its store read. A pick that is not
 granted, because an urgent user goes first, is held and presented again
 before any new pick. The answer follows two cycles after the grant. An engine
-reset in the grant cycle or the cycle after it, or ``repair_ready_o`` low in
-any cycle up to the answer, marks the request as cut, and a cut request gets
-no acknowledge. The store
-access of a cut request still takes place and updates HELD. A
+reset in any cycle from the grant to the answer, or ``repair_ready_o`` low in
+that time, marks the request as cut, and a cut request gets no acknowledge.
+The store access of a cut request still takes place and updates HELD. A
 request for macro 24 or more is answered with ``fuse_err`` in the next cycle
-without a store access.
+without a store access. Outside an answer the data and error outputs are
+low.
 
 Engine bus and collector
 ------------------------
@@ -182,29 +188,44 @@ the last transfer goes next. A transfer to an engine in reset gets no select
 and enters the refuse state, which answers with an error in the next cycle.
 An engine reset during setup or access ends the transfer with an error in
 that cycle. The engine checks and selects are decoded for both requesters
-before the choice between them.
+before the choice between them, and the engine's answer is taken through the
+one-hot select of the transfer.
 
 The register file takes an APB request in its setup phase and hands a
 pass-through to the bus in that same cycle, so the bus can be in setup during
-the hub's first access cycle.
+the hub's first access cycle. A pass-through to an engine in reset is
+answered by the register file in the first access cycle and never reaches the
+bus.
 
 ``cmb_hub_collect`` walks the engines of the mask with a cursor of engine,
-macro and phase (``STATUS``, ``REPAIRm``, ``ORIGINm``). Its bus request is
-shown from the next cursor value, so the reads follow each other with no idle
+macro and phase (``STATUS``, ``REPAIRm``, ``ORIGINm``). The next bus request
+is prepared for both outcomes of the current read and chosen by that outcome
+in the cycle of its ``done``, so the reads follow each other with no idle
 cycle. The store word of each macro is read beside the bus reads, and the
-decision to write is taken one cycle after both reads and the store read are
-in. An engine reset seen in any cycle of an engine's reads cuts the rest of
-that engine. The period counter counts while the store is ready and is loaded
-with one at every collect start. Its due flag is registered, so a periodic
-collect starts ``COLLECT_PERIOD`` cycles after the last start, or when the
-command or store window write in the way has ended. A periodic start is not
-taken in a cycle in which a command write is.
+decision is taken one cycle after both reads and the store read are in. A
+macro is written only when ORIGIN shows a field entry (bits 2:0), PENDING is
+clear, the word is not HELD and has no parity error, and the repair word
+differs. The store's answer to the collector's own write is passed over. An
+engine reset seen in any cycle of an engine's reads, gaps included, cuts the
+rest of that engine.
+
+The period counter counts while the store is ready. Its due flag is
+registered, and a due collect is armed for one cycle (``C_ARM``), in which
+STATUS shows it, before it starts. A command written in the armed cycle takes
+its place, and a command or store window write that is running holds it off
+until it ends. The counter is loaded with two at every collect start, which
+makes up for the due flag and the armed cycle, so a periodic collect starts
+``COLLECT_PERIOD`` cycles after the last start at the earliest.
 
 Registers
 ---------
 
 ``cmb_hub_regs`` serves one access at a time, APB first. The APB request is
-registered in its setup phase, so the decode starts from flops. A hub
+registered in its setup phase, so the decode starts from flops, and the
+access is copied in every cycle in which the window is free, which keeps the
+write rules off the enable of those flops. An access phase without a setup
+taken is a transfer that ``rst_ni`` cut, and it is answered with an error and
+not carried out. A hub
 register access answers in the next cycle. A store window access holds the
 access select until the store answers, and a pass-through does not use it, so
 the bridge is served while a pass-through waits on the engine bus. An
@@ -228,8 +249,13 @@ only when its SIB was open before the scan.
 ``cmb_hub_link`` keeps the pending and effective links in flops on the
 falling edge of TCK. The pending links take effect at a falling edge in
 Run-Test/Idle, and a port whose power good is low there is refused. A linked
-port whose power good is low is lost at the next falling edge in any state.
-Test-Logic-Reset and ``trst_ni`` clear both sets. The path is a chain of
+port whose power good is low is parked at the next falling edge in any state,
+and its pending bit is cleared unless a link value is written at that edge.
+Test-Logic-Reset and ``trst_ni`` clear both sets. The link logic sees a fall
+of power good one edge late, so a fall found at an edge raises the event that
+the previous edge would have raised: a loss when the port was linked, a
+refusal when that edge was in Run-Test/Idle and would have linked it. LINK
+leaves out a port whose loss is seen but not yet applied. The path is a chain of
 multiplexers with no flop, and ``port_tdi_o[p]`` is the path in front of
 port ``p``. A port is in the path and gets TMS only while it is linked and
 its power good level is high.
@@ -245,8 +271,7 @@ which does not glitch.
 The TCK flags LINK_LOST and LINK_REFUSED are kept until the capture of the
 status segment that shows them. Each loss or refusal also drives a pulse of at
 least one TCK period, which crosses into ``clk_i`` through a two-flop
-synchronizer. The top sets the event at every change of the synchronized
-level, so one pulse sets it at its start and again at its end. A pulse is used
+synchronizer, and the top raises the event on its rising edge. A pulse is used
 instead of a toggle because a toggle would have to survive ``trst_ni``, and
 its reset would read as an event.
 
@@ -262,7 +287,7 @@ Clock domains
                                                       target-ready wait
    status snapshot                ``clk_i``, TCK      one registered word, taken by the bridge
    ``LINK`` register              TCK, ``clk_i``      ``cmb_sync``, each bit alone
-   LINK_LOST and LINK_REFUSED     TCK, ``clk_i``      pulse through ``cmb_sync``, change detect
+   LINK_LOST and LINK_REFUSED     TCK, ``clk_i``      pulse through ``cmb_sync``, rising edge
    events
    ``port_ready_i``               none, TCK fall      ``cmb_hub_rsync``, cleared at once by a low
                                                       input
@@ -276,7 +301,10 @@ Every path from the APB ports starts from the register file's setup-phase
 flops, except the pass-through request, which goes to the engine bus master in
 the setup cycle. The engine bus master decodes both requesters before it
 chooses, and the collector's due flag is registered, to keep those paths short.
-The store takes its parity check and flag update one cycle after the RAM
-read. The header CRC is computed in its own state of the fuse controller,
-and the pair classification of the load one cycle after the repair word
-arrives.
+The store forms the write parity ahead of the grant and takes its parity
+check and flag update one cycle after the RAM read. The server forms every
+engine's store address ahead of its pick, and the collector prepares its next
+bus request for both outcomes of the current one, to shorten the paths from
+the engine resets and the engine's ready. The header CRC is computed in its
+own state of the fuse controller, and the load's record checks have a
+pipeline stage of their own before the store write.
