@@ -31,8 +31,8 @@ def suites(args):
     build = args.build
     vl = args.verilator
     # the suites start side by side, and the top-level suite and the Verilator
-    # builds (units and the JTAG harness over the whole block) run longest, so
-    # they take every job and the short suites a quarter each
+    # builds (units, the JTAG harness over the whole block and the hub's benches)
+    # run longest, so they take every job and the short suites a quarter each
     top_jobs = str(args.jobs)
     jobs = str(max(1, args.jobs // 4))
     return [
@@ -62,13 +62,14 @@ def suites(args):
                      sim_tb + " {plusargs}", "--sim-random", args.sim_random, "--build",
                      f"{build}/hub_sim", "--jobs", jobs]),
         ("hub verilator", [sys.executable, "dv/run_hub_tests.py", "--sim", "verilator",
-                           "--verilator", vl, "--build", f"{build}/hub_vl", "--jobs", jobs]),
+                           "--verilator", vl, "--build", f"{build}/hub_vl", "--jobs",
+                           top_jobs]),
         ("hub jtag sim", [sys.executable, "dv/run_hub_jtag_tests.py", "--sim", "sim", "--sim-cmd",
                           sim_tb + " {plusargs}", "--build", f"{build}/hub_jtag_sim", "--jobs",
                           jobs]),
         ("hub jtag verilator", [sys.executable, "dv/run_hub_jtag_tests.py", "--sim", "verilator",
                                 "--verilator", vl, "--build", f"{build}/hub_jtag_vl", "--jobs",
-                                jobs]),
+                                top_jobs]),
         ("hub openocd", [sys.executable, "dv/run_hub_openocd.py", "--verilator", vl, "--build",
                          f"{build}/hub_openocd", "--jobs", jobs, "--build-timeout", "1800"]),
         ("hub model", [sys.executable, "dv/model/test_cmb_hub_model.py"]),
