@@ -170,10 +170,12 @@ bit when POST is disabled. The wave order is a constant table built from the
 configuration, walked by a registered pointer.
 
 After ``mem_ready_o`` every destructive run needs a quiesce window.
-``cmb_qsc`` runs the four-phase handshake and its time-out, and the
-scheduler picks the next request from the waiting software run, a due slice
-or table test and the pending repairs, in that order. The window is the set
-of requested macros whose stream was not live at the acknowledge. The
+``cmb_qsc`` runs the four-phase handshake and its time-out and carries no
+request fields, which lets the logic BIST reuse it as it is. The scheduler
+picks the next request from the waiting software run, a due slice or table
+test and the pending repairs, in that order, and ``cmb_sched_win`` holds the
+requested streams and tables from the request until it falls. The window is
+the set of requested macros whose stream was not live at the acknowledge. The
 scheduler makes the window's own run, waits for the analyzer, then hands the
 window to the repair manager and drops the request only when no pending
 repair of a window macro is left. During POST and while the block waits for

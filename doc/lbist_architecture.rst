@@ -9,7 +9,8 @@ compared with a signature stored beside the test. The controller is a block
 of its own, ``cmb_lbist_top``, with its own file list
 (``rtl/cmb_lbist_top.f``) and register header
 (``include/cmb_lbist_regs.h``). It shares with the memory BIST only library
-units: the TAP controller, the clock-crossing bridge and the synchronizer.
+units: the TAP controller, the clock-crossing bridge, the synchronizer and
+the quiesce handshake unit.
 
 ::
 
@@ -110,7 +111,11 @@ Quiesce handshake
 The four-phase handshake keeps the memory BIST's rules: a request is never
 withdrawn before its acknowledge, a time-out gives the run up and releases the
 later grant unused, and after ``rst_ni`` the first request waits for the
-acknowledge to be low for ``QSC_TIMEOUT`` cycles.
+acknowledge to be low for ``QSC_TIMEOUT`` cycles. ``u_sched`` builds it on
+``cmb_qsc``, the memory BIST's handshake unit, which carries only the
+request, the acknowledge, the time-out and the events. The requested streams
+and tables and the window of macros belong to the memory BIST's scheduler,
+so the logic BIST has none of them.
 
 Access
 ------

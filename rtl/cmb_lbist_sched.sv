@@ -42,8 +42,6 @@ module cmb_lbist_sched
     output logic logic_ready_o
 );
 
-  localparam int unsigned NUM_MACROS = cmb_pkg::num_macros(cmb_pkg::CMB_CFG_DEFAULT);
-  localparam int unsigned NUM_STREAMS = cmb_pkg::NUM_STREAMS_MAX;
   localparam int unsigned AGE_W = 16;
 
   typedef enum logic [2:0] {
@@ -94,11 +92,6 @@ module cmb_lbist_sched
   logic qsc_grant_evt;
   logic qsc_timeout_evt;
   logic qsc_stuck_evt;
-  logic [NUM_MACROS-1:0] qsc_window;
-  logic [NUM_STREAMS-1:0] qsc_streams;
-  logic qsc_tables;
-  logic [NUM_STREAMS-1:0] qsc_streams_out;
-  logic qsc_tables_out;
 
   logic job_sw;
   logic waiting;
@@ -174,8 +167,6 @@ module cmb_lbist_sched
   assign qsc_cancel = waiting && ((job_sw && (regs_i.abort || sw_expire)) ||
                                   (ack_seen && window_unused));
   assign qsc_done = (state_q == SCHED_RUN) && ctrl_run_end_i;
-  assign qsc_streams = '0;
-  assign qsc_tables = 1'b0;
 
   assign defer_slice = (ack_defer_q && job_origin_q == ORIGIN_SLICE) || (job_timeout && !job_sw);
   assign slice_end = defer_slice || (qsc_done && !job_sw);
@@ -411,14 +402,10 @@ module cmb_lbist_sched
   end
 
   // quiesce handshake
-  cmb_qsc #(
-      .CFG(cmb_pkg::CMB_CFG_DEFAULT)
-  ) u_qsc (
+  cmb_qsc u_qsc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .go_i         (qsc_go),
-      .streams_i    (qsc_streams),
-      .tables_i     (qsc_tables),
       .cancel_i     (qsc_cancel),
       .done_i       (qsc_done),
       .timeout_i    (regs_i.qsc_timeout),
@@ -427,12 +414,8 @@ module cmb_lbist_sched
       .grant_evt_o  (qsc_grant_evt),
       .timeout_evt_o(qsc_timeout_evt),
       .stuck_evt_o  (qsc_stuck_evt),
-      .window_o     (qsc_window),
       .qsc_req_o    (qsc_req_o),
-      .qsc_streams_o(qsc_streams_out),
-      .qsc_tables_o (qsc_tables_out),
-      .qsc_ack_i    (qsc_ack_i),
-      .stream_live_i(qsc_streams)
+      .qsc_ack_i    (qsc_ack_i)
   );
 
   assign run_req_o       = run_req_q;
@@ -492,9 +475,6 @@ module cmb_lbist_sched
   a_no_result_lost :
   assert property (!(held_result_q.valid && ctrl_result_i.valid && sw_result.valid) &&
                    !(sw_result.valid && sw_blocked && ack_seen && window_unused));
-
-  a_no_memory_window :
-  assert property (qsc_window == '0 && qsc_streams_out == '0 && !qsc_tables_out);
 
   a_ready_after_post :
   assert property (logic_ready_o |-> !post_busy_o && state_q != SCHED_POST);

@@ -1,32 +1,19 @@
-module cmb_qsc #(
-    parameter cmb_pkg::cmb_cfg_t CFG = cmb_pkg::CMB_CFG_DEFAULT,
-    localparam int unsigned NM = cmb_pkg::num_macros(CFG),
-    localparam int unsigned NS = cmb_pkg::NUM_STREAMS_MAX
-) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          go_i,
-    input  logic [NS-1:0] streams_i,
-    input  logic          tables_i,
-    input  logic          cancel_i,
-    input  logic          done_i,
-    input  logic [  15:0] timeout_i,
-    output logic          free_o,
-    output logic          granted_o,
-    output logic          grant_evt_o,
-    output logic          timeout_evt_o,
-    output logic          stuck_evt_o,
-    output logic [NM-1:0] window_o,
-    output logic          qsc_req_o,
-    output logic [NS-1:0] qsc_streams_o,
-    output logic          qsc_tables_o,
-    input  logic          qsc_ack_i,
-    input  logic [NS-1:0] stream_live_i
+module cmb_qsc (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        go_i,
+    input  logic        cancel_i,
+    input  logic        done_i,
+    input  logic [15:0] timeout_i,
+    output logic        free_o,
+    output logic        granted_o,
+    output logic        grant_evt_o,
+    output logic        timeout_evt_o,
+    output logic        stuck_evt_o,
+    output logic        qsc_req_o,
+    input  logic        qsc_ack_i
 );
 
-  import cmb_pkg::*;
-
-  localparam int unsigned NH = CFG.num_hist;
   localparam int unsigned CNT_W = 16;
   localparam logic [CNT_W-1:0] CNT_MAX = '1;
 
@@ -42,10 +29,7 @@ module cmb_qsc #(
   qsc_state_e state_q;
   logic [CNT_W-1:0] cnt_q;
   logic req_q;
-  logic [NS-1:0] streams_q;
-  logic tables_q;
   logic cancel_q;
-  logic [NM-1:0] window_q;
   logic grant_evt_q;
   logic timeout_evt_q;
   logic [CNT_W-1:0] stuck_q;
@@ -54,7 +38,6 @@ module cmb_qsc #(
 
   logic [CNT_W:0] low_needed;
   logic expired;
-  logic [NM-1:0] window;
   logic ack_wait;
 
   // after reset the acknowledge must stay low this long before a first request
@@ -64,26 +47,13 @@ module cmb_qsc #(
   // waits for the acknowledge to fall
   assign ack_wait = (state_q == QSC_INIT) || (state_q == QSC_DROP);
 
-  // macros of the requested groups whose stream is not live
-  always_comb begin
-    for (int unsigned m = 0; m < NM; m++) begin
-      if (m < NH) begin
-        window[m] = streams_q[m/2] && !stream_live_i[m/2];
-      end else begin
-        window[m] = tables_q;
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= QSC_INIT;
       cnt_q         <= '0;
       req_q         <= 1'b0;
-      streams_q     <= '0;
-      tables_q      <= 1'b0;
       cancel_q      <= 1'b0;
-      window_q      <= '0;
       grant_evt_q   <= 1'b0;
       timeout_evt_q <= 1'b0;
     end else begin
@@ -106,12 +76,10 @@ module cmb_qsc #(
             state_q <= QSC_INIT;
             cnt_q   <= '0;
           end else if (go_i) begin
-            state_q   <= QSC_REQ;
-            req_q     <= 1'b1;
-            streams_q <= streams_i;
-            tables_q  <= tables_i;
-            cancel_q  <= 1'b0;
-            cnt_q     <= '0;
+            state_q  <= QSC_REQ;
+            req_q    <= 1'b1;
+            cancel_q <= 1'b0;
+            cnt_q    <= '0;
           end
         end
 
@@ -122,7 +90,6 @@ module cmb_qsc #(
               req_q   <= 1'b0;
             end else begin
               state_q     <= QSC_GRANT;
-              window_q    <= window;
               grant_evt_q <= 1'b1;
             end
           end else if (expired) begin
@@ -138,9 +105,8 @@ module cmb_qsc #(
 
         QSC_GRANT: begin
           if (done_i) begin
-            state_q  <= QSC_DROP;
-            req_q    <= 1'b0;
-            window_q <= '0;
+            state_q <= QSC_DROP;
+            req_q   <= 1'b0;
           end
         end
 
@@ -190,18 +156,12 @@ module cmb_qsc #(
   assign grant_evt_o   = grant_evt_q;
   assign timeout_evt_o = timeout_evt_q;
   assign stuck_evt_o   = stuck_evt_q;
-  assign window_o      = window_q;
   assign qsc_req_o     = req_q;
-  assign qsc_streams_o = streams_q;
-  assign qsc_tables_o  = tables_q;
 
 `ifndef SYNTHESIS
   default disable iff (!rst_ni);
   default clocking cb @(posedge clk_i);
   endclocking
-
-  a_fields_stable :
-  assert property (qsc_req_o |=> !qsc_req_o || ($stable(qsc_streams_o) && $stable(qsc_tables_o)));
 
   a_not_withdrawn :
   assert property (qsc_req_o && !qsc_ack_i && state_q != QSC_GRANT |=> qsc_req_o);
@@ -211,9 +171,6 @@ module cmb_qsc #(
 
   a_drop_then_ack_low :
   assert property (qsc_req_o ##1 !qsc_req_o |-> state_q == QSC_DROP);
-
-  a_window_granted :
-  assert property (window_o != '0 |-> granted_o && qsc_req_o);
 
   a_grant_acked :
   assert property (grant_evt_o |-> $past(qsc_ack_i) && granted_o);

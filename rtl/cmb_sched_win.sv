@@ -102,6 +102,9 @@ module cmb_sched_win #(
   logic qsc_grant_evt;
   logic qsc_timeout_evt;
   logic qsc_stuck_evt;
+  logic [NS-1:0] qsc_streams_q;
+  logic qsc_tables_q;
+  logic [NM-1:0] qsc_window_q;
   logic [NM-1:0] qsc_window;
   logic [NM-1:0] own_mask;
   logic win_launch;
@@ -292,14 +295,10 @@ module cmb_sched_win #(
   end
 
   // quiesce handshake
-  cmb_qsc #(
-      .CFG(CFG)
-  ) u_qsc (
+  cmb_qsc u_qsc (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .go_i         (qsc_go),
-      .streams_i    (qsc_streams),
-      .tables_i     (qsc_tables),
       .cancel_i     (qsc_cancel),
       .done_i       (qsc_done),
       .timeout_i    (qsc_timeout_i),
@@ -308,13 +307,33 @@ module cmb_sched_win #(
       .grant_evt_o  (qsc_grant_evt),
       .timeout_evt_o(qsc_timeout_evt),
       .stuck_evt_o  (qsc_stuck_evt),
-      .window_o     (qsc_window),
       .qsc_req_o    (qsc_req_o),
-      .qsc_streams_o(qsc_streams_o),
-      .qsc_tables_o (qsc_tables_o),
-      .qsc_ack_i    (qsc_ack_i),
-      .stream_live_i(stream_live_i)
+      .qsc_ack_i    (qsc_ack_i)
   );
+
+  // request fields, and the macros of the requested groups whose stream is not
+  // live, taken in every cycle up to the grant and kept through it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qsc_streams_q <= '0;
+      qsc_tables_q  <= 1'b0;
+      qsc_window_q  <= '0;
+    end else begin
+      if (qsc_go) begin
+        qsc_streams_q <= qsc_streams;
+        qsc_tables_q  <= qsc_tables;
+      end
+      if (qsc_req_o && !qsc_granted) begin
+        for (int unsigned m = 0; m < NM; m++) begin
+          qsc_window_q[m] <= (m < NH) ? qsc_streams_q[m/2] && !stream_live_i[m/2] : qsc_tables_q;
+        end
+      end
+    end
+  end
+
+  assign qsc_window    = qsc_granted ? qsc_window_q : '0;
+  assign qsc_streams_o = qsc_streams_q;
+  assign qsc_tables_o  = qsc_tables_q;
 
   assign pick_sw_o      = pick_sw;
   assign job_sw_o       = job_sw_q;
@@ -341,6 +360,12 @@ module cmb_sched_win #(
 
   a_one_pick :
   assert property ($onehot0({pick_sw, pick_table || pick_slice, pick_repair}));
+
+  a_fields_stable :
+  assert property (qsc_req_o |=> !qsc_req_o || ($stable(qsc_streams_o) && $stable(qsc_tables_o)));
+
+  a_window_granted :
+  assert property (qsc_window != '0 |-> qsc_granted && qsc_req_o);
 
   a_window_after_grant :
   assert property (win_mask_o != '0 |-> qsc_granted && qsc_req_o);
