@@ -801,7 +801,7 @@ to the depth given.
                             at any engine edge: no hold register loads
                             while the TCK half may copy it or since the
                             last TCK edge before the copy
-   ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded    461 s
+   ``bridge:live``          an access in flight ends within 32 TCK edges   abc pdr, unbounded    718 s
    ``bridge:cover``         launch, abort, snapshot and TRST cases         smtbmc, 60 steps      21 s
    ======================== ============================================== ===================== ======
 
