@@ -53,7 +53,11 @@ Clocks and resets
    ================= === ======== ==================================================
 
 ``eng_rst_ni`` is sampled as an ordinary ``clk_i`` input, so the chiplet's
-reset controller must assert and release it synchronously to ``clk_i``.
+reset controller must assert and release it synchronously to ``clk_i``. It
+also gates the fuse ports' acknowledge, data and error without a flop, so
+that no answer reaches an engine in a cycle of its reset. It must therefore
+arrive within 35% of the clock period, which a flop of the reset controller
+next to the hub gives.
 
 Host TAP and link ports
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -77,7 +81,11 @@ Host TAP and link ports
 
 Port ``e`` is the memory BIST TAP of engine ``e``, port ``neng + e`` the logic
 BIST TAP of engine ``e`` and port ``2*neng + c`` the host TAP of child hub
-``c``. TCK is distributed to every TAP by the integrator.
+``c``. TCK is distributed to every TAP by the integrator. The scan path
+through the hub is timed with a clock-to-TDO of at most 4 ns for every TAP on
+a port (20% of the 50 MHz period), which leaves the hub's bypass chain 2 ns
+of the half period. A child hub's own chain takes part of that budget, so the
+TAPs behind it must return TDO sooner by the same amount.
 
 APB slave
 ~~~~~~~~~
