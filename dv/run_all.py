@@ -12,6 +12,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
 VERDICT = re.compile(r"^(PASS|FAIL) (\S+?)(?::| \(|$)")
+# The hub's Verilator top-level runs are made by coverage, as the memory BIST's are, so the
+# skip name of the latter leaves them out too.
+SKIP_WITH = {"top verilator": ["hub verilator", "hub jtag verilator"]}
 
 
 def known_failures():
@@ -103,10 +106,15 @@ def main():
         if name.replace("_", " ") not in names:
             print(f"run_all: no suite {name}")
             return 1
-    chosen = [s for s in suites(args)
-              if (not args.only or s[0] in args.only) and s[0].replace(" ", "_") not in args.skip]
+    skipped = []
     for name in args.skip:
-        print(f"== {name.replace('_', ' ')}: left out on request")
+        for suite in [name.replace("_", " ")] + SKIP_WITH.get(name.replace("_", " "), []):
+            if suite not in skipped:
+                skipped.append(suite)
+    chosen = [s for s in suites(args)
+              if (not args.only or s[0] in args.only) and s[0] not in skipped]
+    for name in skipped:
+        print(f"== {name}: left out on request")
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
         futures = []
