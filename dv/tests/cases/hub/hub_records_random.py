@@ -46,7 +46,7 @@ def build(t):
         engines = rng.sample(range(cfg.neng), 2)
         mask = sum(1 << engine for engine in engines)
         t.engine_reset(mask, 4)
-        t.engines_loaded(mask, 3_000)
+        t.wait_loaded(mask, 3_000)
         for engine in engines:
             for macro, (data, err) in enumerate(hub.engine_load(engine)):
-                t.engine_got(engine, macro, data, err)
+                t.eng_got(engine, macro, data, err)
