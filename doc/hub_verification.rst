@@ -317,6 +317,62 @@ named here.
           PROGRAM appends one record                                       ``hub_program_restore_image``
    ====== ================================================================ ==================================
 
+Mutants
+-------
+
+Thirty one-line faults of the hub, rows m69 to m98 of the one mutation table
+(``dv/mutants/mutants.tsv``), were drawn with ``dv/mutants/draw.py`` over its
+units in proportion to their lines of logic, half of them in control logic:
+two in the store, nine in the fuse controller, two in the server, two in the
+engine bus master, five in the collector, seven in the register file and
+three in the access and link units. The table was committed before the first
+run. A row runs against the unit testbench of its unit (``tb_hub_serve`` for
+the store and the server, ``tb_hub_fuse``, ``tb_hub_apb`` and
+``tb_hub_link``), or against a list of top-level cases for the collector and
+the register file, which have no testbench of their own. An RTL assertion
+that fails in a unit testbench kills a row, as it fails the unit's own run.
+
+A first run was stopped once it showed that assertion failures did not yet
+count as kills and that the top-level cases failed on sources not yet
+committed. The first complete run, on the committed sources, killed 22 rows
+and left eight. Rows m97 (a store write that
+never sets DIRTY) and m98 (a PROGRAM walk that stays on engine 0) are caught
+by top-level cases that read DIRTY and check the records of several engines,
+and their rows name those cases. The 18 rows of the store, fuse controller,
+server, engine bus and access units then all ran killed, and these units run
+in CI. The six survivors below belong to the collector and the register
+file, whose rows stay out of CI until each survivor has a case or a proof.
+
+.. table::
+
+   ===== ============================================= =========================================================
+   row   fault                                         outcome
+   ===== ============================================= =========================================================
+   m69   the pending command is cleared by a DONE      no case can tell, because a unit always shows its command
+         event only when PROG_DONE and LOAD_DONE meet  busy before its DONE event; not proved equivalent
+   m73   the collector loads its store word in every   no case can tell, because the word is used only after
+         cycle of its wait                             the read's own answer has been loaded; not proved
+                                                       equivalent
+   m77   a load is active only while LOADING is set    no case can tell, because LOADING is set exactly while
+         and READY clear                               READY is clear; not proved equivalent
+   m78   ``STATUS.PERIODIC`` read at bit 6             no case reads PERIODIC; a new case must poll ``STATUS``
+                                                       during a periodic collect and expect PERIODIC with CMD 1,
+                                                       and PERIODIC clear during a COLLECT written to ``CTRL``
+   m80   the period counter also counts while the      a new case must write ``COLLECT_PERIOD``, then RELOAD,
+         store loads                                   and check that the periodic collect starts no earlier
+                                                       than ``COLLECT_PERIOD`` cycles of ``repair_ready_o``
+                                                       high after the write
+   m82   an engine is cut at the end of a macro only   a new case must pulse an engine's reset while the
+         while its reset is still low                  collector waits for a macro's store word after both bus
+                                                       reads, with the store kept busy by fuse requests, and
+                                                       expect COLLECT_ERR and the rest of the engine skipped
+   ===== ============================================= =========================================================
+
+The equivalence step proves a row on its own unit, whose inputs are free, so
+it cannot show m69, m73 or m77 equal. A proof of m69 and m77 on
+``cmb_hub_top_small`` with the same script ended without an answer at its
+900 s budget.
+
 Running
 -------
 
@@ -346,3 +402,29 @@ cases the same way, and ``python3 dv/run_hub_openocd.py`` the OpenOCD test.
    ``hub model``          the reference model's self-checks
    ``hub scan model``     the scan model's self-checks
    ====================== ============================================================
+
+One ``make test`` with ``JOBS=4`` and ``TEST_SKIP=top_verilator``, as the CI
+step runs it, was timed on the shared 8-core machine with a load average from
+other work between 20 and 45. The hub's suites then had a quarter of the jobs
+each, so the three benches of each Verilator suite were built one after
+another. They now get every job of the step and build side by side, which
+was not timed. The wall times are taken from the start of the step to the last
+write of each suite's log.
+
+.. table::
+
+   ====================== ======== ========================================================
+   suite                  wall     result
+   ====================== ======== ========================================================
+   ``hub sim``            198 s    35 passed, 17 failed (the JTAG and system cases, which
+                                   ``run_hub_tests.py`` also picks up and cannot generate)
+   ``hub verilator``      3,511 s  28 passed, 24 failed (the same 17, and assertions of
+                                   the TAP and the port TAP models on the cases of that
+                                   time)
+   ``hub jtag sim``       191 s    16 passed, 1 failed (``hub_jtag_refused_held``, a known
+                                   failure)
+   ``hub jtag verilator`` 1,915 s  16 passed, 1 failed (the same)
+   ``hub openocd``        578 s    1 passed
+   ``hub model``          14 s     60 passed
+   ``hub scan model``     6 s      15 passed
+   ====================== ======== ========================================================
