@@ -1,6 +1,7 @@
 --timescale 1ps/1ps
 -F rtl/cmb_hub_top.f
 dv/tb/cmb_hub_props.sv
+dv/tb/cmb_hub_cover.sv
 +incdir+dv/models
 dv/models/cmb_tap_driver.sv
 dv/models/cmb_hub_tap_model.sv
