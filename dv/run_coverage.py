@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
+import contextlib
 import fnmatch
 import glob
 import os
@@ -19,13 +21,20 @@ RTL = "rtl/"
 # per block: its own RTL files, cover points and test plan; the library units it
 # reuses are counted with the memory BIST
 BLOCKS = {
-    "mbist": {"files": lambda name: not name.startswith("rtl/cmb_lbist_"),
+    "mbist": {"files": lambda name: not name.startswith(("rtl/cmb_lbist_", "rtl/cmb_hub_")),
               "cover": os.path.join(ROOT, "dv", "tb", "cmb_cover.sv"),
               "plan": os.path.join(ROOT, "doc", "verification.rst")},
     "lbist": {"files": lambda name: name.startswith("rtl/cmb_lbist_"),
               "cover": os.path.join(ROOT, "dv", "tb", "cmb_lbist_cover.sv"),
               "plan": os.path.join(ROOT, "doc", "lbist_verification.rst")},
+    "hub": {"files": lambda name: name.startswith("rtl/cmb_hub_"),
+            "cover": os.path.join(ROOT, "dv", "tb", "cmb_hub_cover.sv"),
+            "plan": os.path.join(ROOT, "doc", "hub_verification.rst")},
 }
+HUB_CASES = os.path.join(ROOT, "dv", "tests", "cases", "hub")
+HUB_SCAN_PREFIXES = ("hub_jtag_", "hub_system_")
+# the hub's points are named as in its plan, the others carry the plan's item number
+HUB_LABEL = re.compile(r"^\s*([a-z]\w*)\s*:\s*$")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 COVER_LABEL = re.compile(r"^\s*(c(\d\d)_\w+)\s*:\s*$")
 
@@ -53,22 +62,80 @@ def parse_args():
     parser.add_argument("--reuse", action="store_true",
                         help="report on the data already in the build folder, run nothing")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="mbist",
-                        help="mbist: cmb_top and its tests, lbist: cmb_lbist_top and its tests")
+                        help="mbist: cmb_top and its tests, lbist: cmb_lbist_top and its tests, "
+                             "hub: cmb_hub_top and its top-level and JTAG tests")
     args = parser.parse_args()
     if args.block == "lbist" and "units" in args.suites:
         parser.error("the logic BIST is measured on its top-level tests only")
+    if args.block == "hub":
+        if "units" in args.suites:
+            parser.error("the hub is measured on its top-level and JTAG tests only")
+        args.suites = ["top", "jtag"]
     return args
+
+
+def hub_case_split(selected):
+    names = selected or sorted(os.path.basename(p)[:-3]
+                               for p in glob.glob(os.path.join(HUB_CASES, "*.py")))
+    scan = [n for n in names if n.startswith(HUB_SCAN_PREFIXES)]
+    return [n for n in names if n not in scan], scan
+
+
+def run_hub_scan(args, names, build):
+    """The JTAG and system cases, through the JTAG runner's own steps, one data file a case."""
+    import run_hub_jtag_tests as scan_runner
+    options = argparse.Namespace(sim="verilator", sim_cmd="", build=build, jobs=args.jobs,
+                                 timeout=900, seed=1,
+                                 verilator=f"{args.verilator} --coverage-line --coverage-user")
+    os.makedirs(build, exist_ok=True)
+    known = known_failures()
+    results, cases = [], []
+    for name in names:
+        try:
+            cases.append(scan_runner.generate(name, build))
+        except Exception as error:  # a broken case fails, never passes
+            results.append((name, f"FAIL: vectors not generated: {error!r}"))
+    for case in cases:
+        case.plusargs.append(f"+verilator+coverage+file+{os.path.join(build, case.name)}.cov.dat")
+
+    binaries = {}
+    for bench in sorted({c.bench for c in cases}):
+        binary, error = scan_runner.verilator_build(options, bench)
+        if error:
+            results += [(c.name, "FAIL: " + error) for c in cases if c.bench == bench]
+            cases = [c for c in cases if c.bench != bench]
+        binaries[bench] = binary
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for name, verdict, took in pool.map(lambda c: scan_runner.run_one(options, c, binaries),
+                                            cases):
+            results.append((name, verdict))
+            print(f"{'PASS' if verdict == 'PASS' else 'FAIL'} {name} ({took:.0f} s)"
+                  f"{'' if verdict == 'PASS' else ': ' + verdict[6:]}", flush=True)
+    for name, verdict in results:
+        if verdict.startswith(("FAIL: vectors", "FAIL: Verilator")):
+            print(f"FAIL {name}: {verdict[6:]}")
+    passed = sum(1 for _, v in results if v == "PASS")
+    failed = sum(1 for n, v in results if v != "PASS" and n not in known)
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
 
 
 def run_suites(args):
     os.makedirs(args.build, exist_ok=True)
     runs = []
-    runner = "dv/run_lbist_tests.py" if args.block == "lbist" else "dv/run_tests.py"
-    if "top" in args.suites:
+    runner = {"lbist": "dv/run_lbist_tests.py", "hub": "dv/run_hub_tests.py"}.get(
+        args.block, "dv/run_tests.py")
+    tests = args.tests
+    if args.block == "hub":
+        tests, scan_tests = hub_case_split(args.tests)
+        if scan_tests:
+            runs.append(("jtag", scan_tests))
+    if "top" in args.suites and tests:
         runs.append(("top", [sys.executable, runner, "--sim", "verilator", "--coverage",
                              "--verilator", args.verilator, "--build",
                              os.path.join(args.build, "top"), "--jobs", str(args.jobs),
-                             *args.tests]))
+                             *tests]))
     if "units" in args.suites:
         runs.append(("units", [sys.executable, "dv/run_units.py", "--sim", "verilator",
                                "--coverage", "--verilator", args.verilator, "--build",
@@ -80,7 +147,12 @@ def run_suites(args):
         start = time.time()
         log = os.path.join(args.build, name + ".log")
         with open(log, "w") as handle:
-            code = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+            if name == "jtag":
+                with contextlib.redirect_stdout(handle):
+                    code = run_hub_scan(args, cmd, os.path.join(args.build, "jtag"))
+            else:
+                code = subprocess.run(cmd, cwd=ROOT, stdout=handle,
+                                      stderr=subprocess.STDOUT).returncode
         with open(log) as handle:
             text = handle.read()
         bad = []
@@ -105,6 +177,12 @@ def data_files(args):
         stims = glob.glob(os.path.join(args.build, "top", "*.stim"))
         if len(files) < len(stims):
             print(f"{len(stims) - len(files)} top-level runs left no coverage data")
+    if "jtag" in args.suites:
+        found = sorted(glob.glob(os.path.join(args.build, "jtag", "*.cov.dat")))
+        vectors = glob.glob(os.path.join(args.build, "jtag", "*.vec"))
+        if len(found) < len(vectors):
+            print(f"{len(vectors) - len(found)} JTAG runs left no coverage data")
+        files += found
     if "units" in args.suites:
         files += sorted(glob.glob(os.path.join(args.build, "units", "verilator", "*",
                                                "coverage.dat")))
@@ -337,7 +415,65 @@ def plan_bullets(plan):
     return bullets
 
 
+def plan_points(plan):
+    """Names of the first column of the plan's cover point table."""
+    if not os.path.exists(plan):
+        raise CoverageError(f"missing {os.path.relpath(plan, ROOT)}")
+    with open(plan) as handle:
+        text = handle.read()
+    match = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]+\n|\Z)", text, re.M | re.S)
+    if not match:
+        raise CoverageError(f"no 'Cover points' section in {os.path.relpath(plan, ROOT)}")
+    names = re.findall(r"^   ``(\w+)``\s", match.group(1), re.M)
+    if not names:
+        raise CoverageError("the 'Cover points' table lists no cover point")
+    return names
+
+
+def cover_counts(points, cover_file):
+    counts = defaultdict(int)
+    cover_name = os.path.relpath(cover_file, ROOT)
+    for (name, _, _, kind, comment), point in points.items():
+        if name == cover_name and kind == "user":
+            counts[comment.split(".")[-1]] += point["count"]
+    return counts
+
+
+def report_hub_covers(points):
+    cover_file = BLOCKS["hub"]["cover"]
+    if not os.path.exists(cover_file):
+        raise CoverageError(f"missing {os.path.relpath(cover_file, ROOT)}")
+    with open(cover_file) as handle:
+        labels = [m.group(1) for m in map(HUB_LABEL.match, handle) if m]
+    counts = cover_counts(points, cover_file)
+    unknown = sorted(set(counts) - set(labels))
+    if unknown:
+        raise CoverageError(f"cover data names unknown cover points: {' '.join(unknown)}")
+    names = plan_points(BLOCKS["hub"]["plan"])
+    stray = sorted(set(labels) - set(names))
+    if stray:
+        raise CoverageError(f"cover properties not in the plan: {' '.join(stray)}")
+    missed = []
+    print("\ncover points of the test plan")
+    for name in names:
+        if name not in labels:
+            print(f"    MISSED {name}: no cover property written")
+            missed.append(name)
+        elif name not in counts:
+            print(f"    MISSED {name}: not elaborated in any run")
+            missed.append(name)
+        elif counts[name] == 0:
+            print(f"    MISSED {name}")
+            missed.append(name)
+        else:
+            print(f"    hit    {name} ({counts[name]})")
+    print(f"cover points hit: {len(names) - len(missed)} of {len(names)}, MISSED {len(missed)}")
+    return missed
+
+
 def report_covers(points, block):
+    if block == "hub":
+        return report_hub_covers(points)
     cover_file = BLOCKS[block]["cover"]
     if not os.path.exists(cover_file):
         raise CoverageError(f"missing {os.path.relpath(cover_file, ROOT)}")
