@@ -63,6 +63,9 @@ def jobs_of(path):
             depth = "unbounded"
         elif mode == "prove":
             depth = f"induction over {options.get('depth', DEFAULT_DEPTH)} steps"
+        elif "skip" in options:
+            # a skipped step is unrolled but not checked, so the checked range is what counts
+            depth = f"bounded, steps {options['skip']} to {options.get('depth', DEFAULT_DEPTH)}"
         else:
             depth = f"bounded, {options.get('depth', DEFAULT_DEPTH)} steps"
         jobs.append({"path": path, "task": task, "mode": mode, "engine": engine, "depth": depth})

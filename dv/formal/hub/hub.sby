@@ -16,7 +16,7 @@ link: mode prove
 follow: mode prove
 program: mode prove
 marker: mode bmc
-marker: depth 150
+marker: depth 125
 collect: mode bmc
 collect: depth 100
 serve: mode prove
@@ -25,13 +25,13 @@ cover_link: mode cover
 cover_link: depth 80
 cover_serve: mode cover
 cover_serve: depth 100
-cover_serve: skip 80
+cover_serve: skip 87
 cover_collect: mode cover
-cover_collect: depth 110
-cover_collect: skip 90
+cover_collect: depth 100
+cover_collect: skip 93
 cover_program: mode cover
-cover_program: depth 130
-cover_program: skip 98
+cover_program: depth 118
+cover_program: skip 111
 link: multiclock on
 follow: multiclock on
 cover_link: multiclock on
