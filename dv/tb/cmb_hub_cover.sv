@@ -1,6 +1,5 @@
-// Cover points of the hub, one property per point of the test plan, named as there. A point
-// with several parts keeps one sticky flag a part and is hit when every flag is set. The helper
-// flops have no reset, so that a part seen before a reset of the hub still counts.
+// A point with several parts keeps a sticky flag for each part and is hit once every flag is
+// set. The flags have no reset, so a part seen before a reset of the hub still counts.
 module cmb_hub_cover
   import cmb_hub_pkg::*;
 #(
