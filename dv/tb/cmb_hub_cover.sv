@@ -1,5 +1,13 @@
 // A point with several parts keeps a sticky flag for each part and is hit once every flag is
 // set. The flags have no reset, so a part seen before a reset of the hub still counts.
+`define FUSE cmb_hub_top.u_fuse
+`define LINK cmb_hub_top.u_link
+`define SERVE cmb_hub_top.u_serve
+`define COLLECT cmb_hub_top.u_collect
+`define APB cmb_hub_top.u_apb
+`define REGS cmb_hub_top.u_regs
+`define STORE cmb_hub_top.u_store
+
 module cmb_hub_cover
   import cmb_hub_pkg::*;
 #(
@@ -61,7 +69,7 @@ module cmb_hub_cover
     tck_edges++;
   end
 
-  always @(negedge tck_i) linked_any = |cmb_hub_top.u_link.linked_q;
+  always @(negedge tck_i) linked_any = |`LINK.linked_q;
 
   always @(negedge trst_ni) if (linked_any) trst_scan = 1;
 
@@ -73,7 +81,7 @@ module cmb_hub_cover
 
     always @(negedge port_ready_i[p]) begin
       fall_at = $realtime;
-      linked_at_fall = cmb_hub_top.u_link.linked_q[p];
+      linked_at_fall = `LINK.linked_q[p];
       running_at_fall = tck_period > 0 && $realtime - tck_rise <= tck_period;
       edges_at_fall = tck_edges;
     end
@@ -99,43 +107,43 @@ module cmb_hub_cover
   int unsigned pair_index;
   bit rec_bad;
 
-  assign hdr = cmb_hub_header_t'(cmb_hub_top.u_fuse.hdr_q);
-  assign pair_index = 32'(cmb_hub_top.u_fuse.pair_q) / 2;
-  assign rec_bad = cmb_hub_top.u_fuse.rec_q && !cmb_hub_top.u_fuse.blank_q && !cmb_hub_top.u_fuse.void_q && !cmb_hub_top.u_fuse.pair_valid;
+  assign hdr = cmb_hub_header_t'(`FUSE.hdr_q);
+  assign pair_index = 32'(`FUSE.pair_q) / 2;
+  assign rec_bad = `FUSE.rec_q && !`FUSE.blank_q && !`FUSE.void_q && !`FUSE.pair_valid;
 
   always @(posedge clk_i) begin
-    state_past <= cmb_hub_top.u_fuse.state_q;
+    state_past <= `FUSE.state_q;
 
     // a load starts with the clear of the store
-    if (cmb_hub_top.u_fuse.state_q == ST_CLEAR && state_past != ST_CLEAR) begin
+    if (`FUSE.state_q == ST_CLEAR && state_past != ST_CLEAR) begin
       load_seen  = '0;
       loaded     = '0;
       blank_last = blank_now;
       blank_now  = '0;
     end
 
-    if (rst_ni && cmb_hub_top.u_fuse.chk_q) begin
-      if ((cmb_hub_top.u_fuse.hdr_q == '0) && (cmb_hub_top.u_fuse.rep_q == '0) && !cmb_hub_top.u_fuse.hdr_err_q && !cmb_hub_top.u_fuse.rep_err_q)
+    if (rst_ni && `FUSE.chk_q) begin
+      if ((`FUSE.hdr_q == '0) && (`FUSE.rep_q == '0) && !`FUSE.hdr_err_q && !`FUSE.rep_err_q)
         blank_now[pair_index] = 1;
-      if ((cmb_hub_top.u_fuse.hdr_err_q || cmb_hub_top.u_fuse.rep_err_q) && blank_last[pair_index]) blank_then_err = 1;
-      if (!cmb_hub_top.u_fuse.pair_blank && !cmb_hub_top.u_fuse.pair_void) begin
-        if (cmb_hub_top.u_fuse.hdr_err_q || cmb_hub_top.u_fuse.rep_err_q) bad_reason[0] = 1;
+      if ((`FUSE.hdr_err_q || `FUSE.rep_err_q) && blank_last[pair_index]) blank_then_err = 1;
+      if (!`FUSE.pair_blank && !`FUSE.pair_void) begin
+        if (`FUSE.hdr_err_q || `FUSE.rep_err_q) bad_reason[0] = 1;
         else if (hdr.marker != 2'b11) bad_reason[1] = 1;
         else if (hdr.reserved != '0) bad_reason[2] = 1;
         else if (32'(hdr.eng) >= NENG) bad_reason[3] = 1;
         else if (32'(hdr.macro) >= MACROS) bad_reason[4] = 1;
-        else if (!cmb_hub_top.u_fuse.pair_crc) bad_reason[5] = 1;
+        else if (!`FUSE.pair_crc) bad_reason[5] = 1;
       end
     end
 
-    if (rst_ni && cmb_hub_top.u_fuse.rec_q) begin
-      if (cmb_hub_top.u_fuse.blank_q) load_seen[0] = 1;
-      else if (cmb_hub_top.u_fuse.void_q) load_seen[1] = 1;
-      else if (cmb_hub_top.u_fuse.pair_valid) load_seen[2] = 1;
+    if (rst_ni && `FUSE.rec_q) begin
+      if (`FUSE.blank_q) load_seen[0] = 1;
+      else if (`FUSE.void_q) load_seen[1] = 1;
+      else if (`FUSE.pair_valid) load_seen[2] = 1;
       else load_seen[3] = 1;
-      if (!cmb_hub_top.u_fuse.blank_q && !cmb_hub_top.u_fuse.void_q && cmb_hub_top.u_fuse.pair_valid) begin
-        if (loaded[cmb_hub_top.u_fuse.rec_addr_q]) replaced = 1;
-        loaded[cmb_hub_top.u_fuse.rec_addr_q] = 1;
+      if (!`FUSE.blank_q && !`FUSE.void_q && `FUSE.pair_valid) begin
+        if (loaded[`FUSE.rec_addr_q]) replaced = 1;
+        loaded[`FUSE.rec_addr_q] = 1;
       end
     end
     if (&load_seen) load_all = 1;
@@ -148,13 +156,13 @@ module cmb_hub_cover
   bit [1:0] empty_cmd = '0;
 
   always @(posedge clk_i) begin
-    if (!rst_ni || cmb_hub_top.u_fuse.state_q inside {ST_IDLE, ST_CLEAN}) last_step <= '0;
-    else if (cmb_hub_top.u_fuse.pg_ack) last_step <= cmb_hub_top.u_fuse.op_q;
+    if (!rst_ni || `FUSE.state_q inside {ST_IDLE, ST_CLEAN}) last_step <= '0;
+    else if (`FUSE.pg_ack) last_step <= `FUSE.op_q;
 
-    if (rst_ni && cmb_hub_top.u_fuse.abort_i && cmb_hub_top.u_fuse.state_q inside {ST_PAIR, ST_OP, ST_CHECK})
-      abort_at[cmb_hub_top.u_fuse.retry_q] = 1;
-    if (rst_ni && cmb_hub_top.u_fuse.prog_i && cmb_hub_top.u_fuse.dirty_i == '0) empty_cmd[0] = 1;
-    if (rst_ni && cmb_hub_top.u_collect.start_i && cmb_hub_top.u_collect.mask_i == '0) empty_cmd[1] = 1;
+    if (rst_ni && `FUSE.abort_i && `FUSE.state_q inside {ST_PAIR, ST_OP, ST_CHECK})
+      abort_at[`FUSE.retry_q] = 1;
+    if (rst_ni && `FUSE.prog_i && `FUSE.dirty_i == '0) empty_cmd[0] = 1;
+    if (rst_ni && `COLLECT.start_i && `COLLECT.mask_i == '0) empty_cmd[1] = 1;
   end
 
   always @(negedge rst_ni) begin
@@ -167,17 +175,17 @@ module cmb_hub_cover
   bit [1:0] collect_cut = '0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && cmb_hub_top.u_collect.skip && cmb_hub_top.u_collect.ebus_rsp_i.done && cmb_hub_top.u_collect.ebus_rsp_i.err)
+    if (rst_ni && `COLLECT.skip && `COLLECT.ebus_rsp_i.done && `COLLECT.ebus_rsp_i.err)
       collect_cut[0] = 1;
-    if (rst_ni && cmb_hub_top.u_collect.skip && (cmb_hub_top.u_collect.rst_now || cmb_hub_top.u_collect.cut_q)) collect_cut[1] = 1;
+    if (rst_ni && `COLLECT.skip && (`COLLECT.rst_now || `COLLECT.cut_q)) collect_cut[1] = 1;
   end
 
   // pass-through
   bit [1:0] pass_cut = '0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && cmb_hub_top.u_regs.pass_in_reset) pass_cut[0] = 1;
-    if (rst_ni && cmb_hub_top.u_apb.owner_pass_q && cmb_hub_top.u_apb.cut) pass_cut[1] = 1;
+    if (rst_ni && `REGS.pass_in_reset) pass_cut[0] = 1;
+    if (rst_ni && `APB.owner_pass_q && `APB.cut) pass_cut[1] = 1;
   end
 
   // window and register rules
@@ -189,20 +197,20 @@ module cmb_hub_cover
 
   always_comb begin
     refuse_kind = 2'd3;
-    if (!cmb_hub_top.u_regs.mapped) refuse_kind = 2'd0;
-    else if (cmb_hub_top.u_regs.acc_write && !cmb_hub_top.u_regs.writable) refuse_kind = 2'd1;
-    else if (cmb_hub_top.u_regs.acc_write && !cmb_hub_top.u_regs.acc_strb_ok) refuse_kind = 2'd2;
+    if (!`REGS.mapped) refuse_kind = 2'd0;
+    else if (`REGS.acc_write && !`REGS.writable) refuse_kind = 2'd1;
+    else if (`REGS.acc_write && !`REGS.acc_strb_ok) refuse_kind = 2'd2;
   end
 
-  assign access_refused = rst_ni && cmb_hub_top.u_regs.refuse;
+  assign access_refused = rst_ni && `REGS.refuse;
 
   always @(posedge clk_i) begin
-    if (rst_ni && cmb_hub_top.u_regs.win_parity) window_perr[0] = 1;
-    if (rst_ni && cmb_hub_top.u_store.access_req_q.valid && cmb_hub_top.u_store.access_req_q.write &&
-        cmb_hub_top.u_store.access_req_q.set_dirty && cmb_hub_top.u_store.old_perr)
+    if (rst_ni && `REGS.win_parity) window_perr[0] = 1;
+    if (rst_ni && `STORE.access_req_q.valid && `STORE.access_req_q.write &&
+        `STORE.access_req_q.set_dirty && `STORE.old_perr)
       window_perr[1] = 1;
-    if (access_refused && cmb_hub_top.u_regs.apb_access) refuse_apb[refuse_kind] = 1;
-    if (access_refused && cmb_hub_top.u_regs.tap_access && refuse_kind != 2'd2)
+    if (access_refused && `REGS.apb_access) refuse_apb[refuse_kind] = 1;
+    if (access_refused && `REGS.tap_access && refuse_kind != 2'd2)
       refuse_tap[refuse_kind == 2'd3 ? 2'd2 : refuse_kind] = 1;
   end
 
@@ -219,11 +227,11 @@ module cmb_hub_cover
   logic [NENG-1:0] eng_past = '0;
 
   always @(posedge clk_i) begin
-    loading_past <= rst_ni && cmb_hub_top.u_fuse.loading_o;
-    program_past <= rst_ni && cmb_hub_top.u_fuse.state_q inside {ST_PAIR, ST_OP, ST_CHECK, ST_CLEAN};
-    collect_past <= rst_ni && cmb_hub_top.u_collect.busy_o;
-    pass_past    <= rst_ni && cmb_hub_top.u_regs.apb_pass_q;
-    bridge_past  <= rst_ni && cmb_hub_top.u_regs.bus_req_i.valid;
+    loading_past <= rst_ni && `FUSE.loading_o;
+    program_past <= rst_ni && `FUSE.state_q inside {ST_PAIR, ST_OP, ST_CHECK, ST_CLEAN};
+    collect_past <= rst_ni && `COLLECT.busy_o;
+    pass_past    <= rst_ni && `REGS.apb_pass_q;
+    bridge_past  <= rst_ni && `REGS.bus_req_i.valid;
     rst_past     <= rst_ni;
     trst_sync    <= {trst_sync[0], trst_ni};
     eng_past     <= eng_rst_ni;
@@ -244,26 +252,26 @@ module cmb_hub_cover
 
   // link network
   link_rti :
-  cover property (@(negedge tck_i) trst_ni && cmb_hub_top.u_link.host_rti_i &&
-                  |(cmb_hub_top.u_link.pending_q & ~cmb_hub_top.u_link.linked_q & cmb_hub_top.u_link.ready_sampled));
+  cover property (@(negedge tck_i) trst_ni && `LINK.host_rti_i &&
+                  |(`LINK.pending_q & ~`LINK.linked_q & `LINK.ready_sampled));
   link_refused :
-  cover property (@(negedge tck_i) trst_ni && |cmb_hub_top.u_link.refused);
+  cover property (@(negedge tck_i) trst_ni && |`LINK.refused);
   link_lost_running :
   cover property (@(posedge clk_i) lost_running);
   link_lost_stopped :
   cover property (@(posedge clk_i) lost_stopped);
   link_meet_fall :
-  cover property (@(negedge tck_i) trst_ni && |cmb_hub_top.u_link.fallen &&
-                  (cmb_hub_top.u_link.net_update_i || (cmb_hub_top.u_link.host_rti_i && |(cmb_hub_top.u_link.pending_q & ~cmb_hub_top.u_link.linked_q))));
+  cover property (@(negedge tck_i) trst_ni &&
+                  |(`LINK.fallen & `LINK.would_refuse_q));
   link_tlr_tms :
-  cover property (@(negedge tck_i) trst_ni && cmb_hub_top.u_link.host_tlr_i && |cmb_hub_top.u_link.linked_q);
+  cover property (@(negedge tck_i) trst_ni && `LINK.host_tlr_i && |`LINK.linked_q);
   link_trst_scan :
   cover property (@(posedge clk_i) trst_scan);
   flag_capture_edge :
-  cover property (@(negedge tck_i) trst_ni && cmb_hub_top.u_link.net_capture_i && !cmb_hub_top.u_link.host_tlr_i &&
-                  (|cmb_hub_top.u_link.lost || |cmb_hub_top.u_link.refused));
+  cover property (@(negedge tck_i) trst_ni && `LINK.net_capture_i && !`LINK.host_tlr_i &&
+                  (|`LINK.lost || |`LINK.refused));
   child_link :
-  cover property (@(negedge tck_i) child && trst_ni && |cmb_hub_top.u_link.linked_q);
+  cover property (@(negedge tck_i) child && trst_ni && |`LINK.linked_q);
 
   // power-on load
   load_class :
@@ -277,21 +285,21 @@ module cmb_hub_cover
   record_cut :
   cover property (@(posedge clk_i) &cut_step);
   serve_wait :
-  cover property (@(posedge clk_i) rst_ni && !cmb_hub_top.u_serve.ready_i && |(eng_fuse_req_i & eng_rst_ni));
+  cover property (@(posedge clk_i) rst_ni && !`SERVE.ready_i && |(eng_fuse_req_i & eng_rst_ni));
 
   // PROGRAM
   prog_pass_over :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_fuse.state_q == ST_CHECK &&
-                  cmb_hub_top.u_fuse.op_q == OP_PRE_REP && (cmb_hub_top.u_fuse.pass_q || cmb_hub_top.u_fuse.ack_differs));
+  cover property (@(posedge clk_i) rst_ni && `FUSE.state_q == ST_CHECK &&
+                  `FUSE.op_q == OP_PRE_REP && (`FUSE.pass_q || `FUSE.ack_differs));
   prog_void_retry :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_fuse.state_q == ST_CLEAN && cmb_hub_top.u_fuse.retry_q);
+  cover property (@(posedge clk_i) rst_ni && `FUSE.state_q == ST_CLEAN && `FUSE.retry_q);
   prog_fail :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_fuse.state_q == ST_CHECK &&
-                  cmb_hub_top.u_fuse.op_q == OP_PG_VOID && cmb_hub_top.u_fuse.retry_q);
+  cover property (@(posedge clk_i) rst_ni && `FUSE.state_q == ST_CHECK &&
+                  `FUSE.op_q == OP_PG_VOID && `FUSE.retry_q);
   prog_pg_err :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_fuse.pg_ack && fuse_pg_err_i);
+  cover property (@(posedge clk_i) rst_ni && `FUSE.pg_ack && fuse_pg_err_i);
   fuse_full :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_fuse.state_q == ST_PAIR && cmb_hub_top.u_fuse.pair_full);
+  cover property (@(posedge clk_i) rst_ni && `FUSE.state_q == ST_PAIR && `FUSE.pair_full);
   prog_abort :
   cover property (@(posedge clk_i) &abort_at);
   cmd_empty :
@@ -299,55 +307,55 @@ module cmb_hub_cover
 
   // fuse ports
   serve_parity :
-  cover property (@(posedge clk_i) rst_ni && |cmb_hub_top.u_serve.answer_eng && cmb_hub_top.u_serve.store_rsp_i.perr);
+  cover property (@(posedge clk_i) rst_ni && |`SERVE.answer_eng && `SERVE.store_rsp_i.perr);
   serve_drop :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_serve.read_q.valid && cmb_hub_top.u_serve.ready_i &&
-                  cmb_hub_top.u_serve.answer_eng == '0);
+  cover property (@(posedge clk_i) rst_ni && `SERVE.read_q.valid && `SERVE.ready_i &&
+                  `SERVE.answer_eng == '0);
   serve_macro_range :
-  cover property (@(posedge clk_i) rst_ni && |cmb_hub_top.u_serve.bad_addr);
+  cover property (@(posedge clk_i) rst_ni && |`SERVE.bad_addr);
   serve_collect_meet :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_store.req_i[2].valid && cmb_hub_top.u_store.req_i[2].write &&
-                  cmb_hub_top.u_store.req_i[0].valid && cmb_hub_top.u_store.req_i[0].addr == cmb_hub_top.u_store.req_i[2].addr);
+  cover property (@(posedge clk_i) rst_ni && `STORE.req_i[2].valid && `STORE.req_i[2].write &&
+                  `STORE.req_i[0].valid && `STORE.req_i[0].addr == `STORE.req_i[2].addr);
 
   // COLLECT
   collect_skip_ready :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_collect.phase_q == 3'd2 &&
-                  cmb_hub_top.u_collect.ebus_rsp_i.done && !cmb_hub_top.u_collect.fail &&
-                  !cmb_hub_top.u_collect.ebus_rsp_i.rdata[ENG_STATUS_MEM_READY]);
+  cover property (@(posedge clk_i) rst_ni && `COLLECT.phase_q == 3'd2 &&
+                  `COLLECT.ebus_rsp_i.done && !`COLLECT.fail &&
+                  !`COLLECT.ebus_rsp_i.rdata[ENG_STATUS_MEM_READY]);
   collect_skip_pending :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_collect.dec_q && cmb_hub_top.u_collect.pending_bit_q);
+  cover property (@(posedge clk_i) rst_ni && `COLLECT.dec_q && `COLLECT.pending_bit_q);
   collect_skip_held :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_collect.dec_q && !cmb_hub_top.u_collect.pending_bit_q &&
-                  cmb_hub_top.u_collect.field_bit_q && cmb_hub_top.u_collect.held_bit);
+  cover property (@(posedge clk_i) rst_ni && `COLLECT.dec_q && !`COLLECT.pending_bit_q &&
+                  `COLLECT.field_bit_q && `COLLECT.held_bit);
   collect_err :
   cover property (@(posedge clk_i) &collect_cut);
   collect_periodic_wait :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_collect.due_q && cmb_hub_top.u_collect.phase_q == C_IDLE &&
-                  cmb_hub_top.u_collect.other_busy_i);
+  cover property (@(posedge clk_i) rst_ni && `COLLECT.due_q && `COLLECT.phase_q == C_IDLE &&
+                  `COLLECT.other_busy_i);
   collect_abort :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_collect.abort_i &&
-                  !(cmb_hub_top.u_collect.phase_q inside {C_IDLE, C_ARM}));
+  cover property (@(posedge clk_i) rst_ni && `COLLECT.abort_i &&
+                  !(`COLLECT.phase_q inside {C_IDLE, C_ARM}));
 
   // pass-through
   pass_turn :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_apb.pass_req_i.valid && cmb_hub_top.u_apb.collect_req_i.valid);
+  cover property (@(posedge clk_i) rst_ni && `APB.pass_req_i.valid && `APB.collect_req_i.valid);
   pass_reset :
   cover property (@(posedge clk_i) &pass_cut);
 
   // registers
   window_clean :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_store.access_req_q.valid &&
-                  cmb_hub_top.u_store.access_req_q.write && cmb_hub_top.u_store.access_req_q.set_dirty &&
-                  !cmb_hub_top.u_store.changed);
+  cover property (@(posedge clk_i) rst_ni && `STORE.access_req_q.valid &&
+                  `STORE.access_req_q.write && `STORE.access_req_q.set_dirty &&
+                  !`STORE.changed);
   window_parity :
   cover property (@(posedge clk_i) &window_perr);
   refuse_rule :
   cover property (@(posedge clk_i) &refuse_apb && &refuse_tap);
   meet_apb_bridge :
-  cover property (@(posedge clk_i) rst_ni && cmb_hub_top.u_regs.apb_access && cmb_hub_top.u_regs.bus_req_i.valid &&
-                  !cmb_hub_top.u_regs.tap_ack_q);
+  cover property (@(posedge clk_i) rst_ni && `REGS.apb_access && `REGS.bus_req_i.valid &&
+                  !`REGS.tap_ack_q);
   event_clear_raise :
-  cover property (@(posedge clk_i) rst_ni && |(cmb_hub_top.u_regs.event_set & cmb_hub_top.u_regs.event_clear));
+  cover property (@(posedge clk_i) rst_ni && |(`REGS.event_set & `REGS.event_clear));
 
   // resets
   reset_each :
@@ -356,5 +364,13 @@ module cmb_hub_cover
   cover property (@(posedge clk_i) &first_after);
 
 endmodule
+
+`undef FUSE
+`undef LINK
+`undef SERVE
+`undef COLLECT
+`undef APB
+`undef REGS
+`undef STORE
 
 bind cmb_hub_top cmb_hub_cover #(.CFG(CFG)) u_cover (.*);
