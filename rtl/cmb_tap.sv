@@ -168,7 +168,9 @@ module cmb_tap #(
                    tms_i [* 5] |=> state_q == TEST_LOGIC_RESET);
   assert property (@(posedge tck_i) disable iff (!trst_ni)
                    tdo_oe_q |-> state_q == SHIFT_IR || state_q == SHIFT_DR);
-  assert property (@(posedge tck_i) tlr_reg_q == (state_q == TEST_LOGIC_RESET));
+  // both take state_d at every edge, so they agree from the first edge on
+  assert property (@(posedge tck_i) disable iff (!trst_ni)
+                   1'b1 |=> tlr_reg_q == (state_q == TEST_LOGIC_RESET));
   // verilator lint_on SYNCASYNCNET
 `endif
 
