@@ -58,7 +58,9 @@ def known_failures():
 
 
 def case_names(selected):
-    names = sorted(os.path.basename(p)[:-3] for p in glob.glob(os.path.join(CASES, "*.py")))
+    # the JTAG and system cases are vector cases of their own runner
+    names = sorted(os.path.basename(p)[:-3] for p in glob.glob(os.path.join(CASES, "*.py"))
+                   if not os.path.basename(p).startswith(("hub_jtag_", "hub_system_")))
     if not selected:
         return names
     missing = [n for n in selected if n not in names]
