@@ -542,6 +542,10 @@ time in the APB protocol: a setup cycle, then access cycles until
 wait as the bus frees, the one that did not have the last transfer goes
 next.
 
+``eng_penable_o`` and the other shared lines go to every engine. The memory
+BIST requires ``penable_i`` only with its own ``psel_i``, so each engine's
+``penable_i`` is ``eng_penable_o`` gated with its bit of ``eng_psel_o``.
+
 A pass-through transfer starts in the cycle after the hub's setup phase when
 the bus is free, so ``pready_o`` rises at most one collector transfer plus 2
 cycles after the length of the engine's own transfer. ``pslverr_o`` and the
