@@ -371,7 +371,11 @@ file, whose rows stay out of CI until each survivor has a case or a proof.
 The equivalence step proves a row on its own unit, whose inputs are free, so
 it cannot show m69, m73 or m77 equal. A proof of m69 and m77 on
 ``cmb_hub_top_small`` with the same script ended without an answer at its
-900 s budget.
+900 s budget, and so did a second one with the registers that no reset sets
+chosen after the reset, at 600 s. The table's two waivers are taken by m19
+and m55, so these three rows need a proof that takes the unit's neighbours
+into account before the collector's and the register file's rows can join
+CI.
 
 Running
 -------
