@@ -141,6 +141,11 @@ the small one.
                                  ``hub_collect_engine_reset``         an engine reset during a macro read and
                                                                       during ``STATUS``
                                  ``hub_collect_restore_periodic``     a window restore beside periodic collects
+                                 ``hub_collect_random_rounds``,       random rounds of field repairs, errors and
+                                 ``hub_collect_random_small``         masks, with PROGRAM and a reload every third
+                                                                      round
+                                 ``hub_cover_collect_abort``          ABORT during a collect
+                                 ``hub_cover_collect_periodic_wait``  a periodic collect falling due during PROGRAM
    7     pass-through            ``hub_pass_beside_collect``          pass-through with the bus free and beside a
                                                                       collect of every engine
                                  ``hub_pass_engine_reset``            an engine held in reset and one reset during
@@ -152,6 +157,7 @@ the small one.
                                                                       RELOAD and the load after ``rst_ni``
                                  ``hub_regs_restore_one_repair``      an unchanged image written back with one
                                                                       field repair
+                                 ``hub_cover_event_clear_raise``      COLLECT_DONE cleared as collects end
    9     resets                  ``hub_reset_rst_mid_traffic``        ``rst_ni`` during a collect and an APB
                                                                       transfer, accesses in the first cycle after
                                  ``hub_reset_trst_mid_traffic``       ``trst_ni`` during a collect and a scan
@@ -163,7 +169,10 @@ the small one.
                                  ``hub_random_traffic_small``         model on fixed seeds
                                  ``hub_random_faults_default``,       the same with fuse faults and store parity
                                  ``hub_random_faults_small``          errors
-   11    system
+                                 ``hub_random_busy_default``,         the same with accesses refused while a
+                                 ``hub_random_busy_small``            command runs
+   11    system                  ``hub_system_field_repair``,         a field repair collected, programmed and served
+                                 ``hub_system_power_good``            back, power good lost with TCK stopped
    12    memory BIST POST        ``hub_post_mbist_seven_engines``     the memory BIST's POST fed by the hub beside
                                                                       seven engine models, then a collect over it
    13    OpenOCD                 ``hub_openocd``                      OpenOCD over ``remote_bitbang`` links a port
@@ -182,11 +191,17 @@ and ``port_ready_i`` pulses are placed in time, with TCK running or stopped.
 The OpenOCD test builds ``dv/jtag/tb_hub_ocd.sv`` under Verilator and drives
 it from ``dv/jtag/hub_test.tcl``.
 
-Group 11 has no committed case yet. It connects a root hub, a child hub,
-``cmb_top_small`` and the logic BIST at its small configuration, reads the
-IDCODEs through two levels, reads a memory BIST register through its access
-segment, and collects, programs and serves back a field repair across an
-engine reset.
+Group 11 runs on ``dv/tb/tb_hub_system.sv``, which connects a root hub, a
+child hub, ``cmb_top_small`` and the logic BIST at its small configuration.
+``hub_system_field_repair`` collects, programs and serves back a field repair
+from the fuses, and ``hub_system_power_good`` takes power good from the memory
+BIST's TAP while TCK is stopped. Groups 2 and 3 also have random link
+operations (``hub_jtag_random_ops``, ``hub_jtag_child_random_ops``), a flag set
+in the cycle of its own capture (``hub_jtag_flag_at_capture``) and power good
+held low across the edge that would link a port (``hub_jtag_refused_held``,
+listed as a known failure), and the cover cases ``hub_cover_collect_abort``,
+``hub_cover_collect_periodic_wait`` and ``hub_cover_event_clear_raise`` aim
+at three cover points.
 
 Budgets
 -------
@@ -241,7 +256,7 @@ Each of the following must be seen in a passing suite.
    ``link_meet_fall``         a link update and a power-good fall in one TCK cycle         ``hub_jtag_link_refused``
    ``link_tlr_tms``           Test-Logic-Reset reached by TMS parks every port             ``hub_jtag_reset_tms``
    ``link_trst_scan``         TRST during a scan through linked ports                      ``hub_jtag_reset_trst``
-   ``flag_capture_edge``      a TCK flag set in the cycle of its capture is kept           none yet
+   ``flag_capture_edge``      a TCK flag set in the cycle of its capture is kept           ``hub_jtag_flag_at_capture``
    ``child_link``             a port of a child hub linked through the root                ``hub_jtag_child_idcodes``
    ``load_class``             a blank, a void, a valid and a bad pair in one load          ``hub_records_classes``
    ``load_bad_reason``        a bad pair for each reason: marker, reserved bits, CRC,      ``hub_records_classes``
@@ -270,8 +285,8 @@ Each of the following must be seen in a passing suite.
                                                                                            ``hub_collect_restore_periodic``
    ``collect_err``            a collect cut by ``PSLVERR`` and by an engine reset          ``hub_collect_pslverr``,
                                                                                            ``hub_collect_engine_reset``
-   ``collect_periodic_wait``  a periodic collect falling due while a command runs          none yet
-   ``collect_abort``          ABORT during a collect                                       none yet
+   ``collect_periodic_wait``  a periodic collect falling due while a command runs          ``hub_cover_collect_periodic_wait``
+   ``collect_abort``          ABORT during a collect                                       ``hub_cover_collect_abort``
    ``pass_turn``              a pass-through and a collector transfer waiting together     ``hub_pass_beside_collect``
    ``pass_reset``             a pass-through to an engine in reset and one cut by it       ``hub_pass_engine_reset``
    ``window_clean``           a window write that leaves DIRTY clear                       ``hub_regs_restore_one_repair``
@@ -280,7 +295,7 @@ Each of the following must be seen in a passing suite.
    ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals``,
                                                                                            ``hub_jtag_access_root``
    ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none yet
-   ``event_clear_raise``      an event raised in the cycle of the write that clears it     none yet
+   ``event_clear_raise``      an event raised in the cycle of the write that clears it     ``hub_cover_event_clear_raise``
    ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    ``hub_reset_rst_mid_traffic``,
                               a pass-through, ``trst_ni`` during a bridge access           ``hub_reset_during_program``,
                                                                                            ``hub_reset_trst_mid_traffic``
@@ -290,8 +305,10 @@ Each of the following must be seen in a passing suite.
    ========================== ============================================================ ===================================
 
 A point marked none yet has no case that aims at it, and the bridge side of
-``refuse_rule`` is hit only by an unmapped offset. No cover property records these points yet,
-so a passing suite does not show them.
+``refuse_rule`` is hit only by an unmapped offset. ``dv/tb/cmb_hub_cover.sv``
+holds one cover property for each point, labelled with its name, and ``make
+coverage`` counts them under Verilator and fails on a point that is missed
+or that this table does not name.
 
 Review cases
 ------------
@@ -411,8 +428,8 @@ One ``make test`` with ``JOBS=4`` and ``TEST_SKIP=top_verilator``, as the CI
 step runs it, was timed on the shared 8-core machine with a load average from
 other work between 20 and 45. The hub's suites then had a quarter of the jobs
 each, so the three benches of each Verilator suite were built one after
-another. They now get every job of the step and build side by side, which
-was not timed. The wall times are taken from the start of the step to the last
+another. The CI step now leaves both Verilator suites out with
+``top_verilator``, and ``make coverage`` makes those runs. The wall times are taken from the start of the step to the last
 write of each suite's log.
 
 .. table::
