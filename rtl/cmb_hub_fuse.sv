@@ -282,9 +282,9 @@ module cmb_hub_fuse
         ST_CLEAR: begin
           if (st_gnt) begin
             clear_idx_q <= clear_idx_q + 1'b1;
-            if (32'(clear_idx_q) == NWORD - 1) begin
-              state_q <= ST_LOAD;
-            end
+          end
+          if (32'(clear_idx_q) == NWORD) begin
+            state_q <= ST_LOAD;
           end
         end
 
@@ -556,7 +556,7 @@ module cmb_hub_fuse
           end
         end
         ST_CLEAR: begin
-          st_req_q.valid     <= 1'b1;
+          st_req_q.valid     <= (32'(clear_idx_q) != NWORD);
           st_req_q.write     <= 1'b1;
           st_req_q.clr_dirty <= 1'b1;
           st_req_q.clr_held  <= 1'b1;
