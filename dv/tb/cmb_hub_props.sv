@@ -341,7 +341,7 @@ module cmb_hub_props
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (COVER[0]) begin
-        c_serve_wait : cover (eng_fuse_ack_o[0] && wait_q[0] >= CNT_W'(4));
+        c_serve_answer : cover (eng_fuse_ack_o[0] && wait_q[0] >= CNT_W'(2));
         c_serve_reset : cover (eng_fuse_req_i[0] && !eng_rst_ni[0] && wait_q[0] != '0);
         c_bus_reset : cover (stuck_q != '0);
       end

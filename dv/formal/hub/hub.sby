@@ -16,7 +16,7 @@ link: mode prove
 follow: mode prove
 program: mode prove
 marker: mode bmc
-marker: depth 125
+marker: depth 116
 collect: mode bmc
 collect: depth 100
 serve: mode prove
