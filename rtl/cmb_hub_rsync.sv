@@ -5,11 +5,13 @@ module cmb_hub_rsync #(
     input  logic             trst_ni,
     input  logic [WIDTH-1:0] ready_i,
     output logic [WIDTH-1:0] level_o,
-    output logic [WIDTH-1:0] sampled_o
+    output logic [WIDTH-1:0] sampled_o,
+    output logic [WIDTH-1:0] sampled_next_o
 );
 
   logic [WIDTH-1:0] meta;
   logic [WIDTH-1:0] level;
+  logic [WIDTH-1:0] sampled_d;
   logic [WIDTH-1:0] sampled_q;
 
   // two flops per bit on the falling edge, cleared at once by a low input
@@ -31,16 +33,22 @@ module cmb_hub_rsync #(
     assign level[i] = sync_q;
   end
 
-  // The link logic reads only this copy, which changes at falling edges alone. It rises with
-  // the level and falls one edge after a low input, so every flop that acts on a loss sees it at
-  // the same edge, which the asynchronous fall of the level cannot give.
+  // The link logic reads this copy, which changes at falling edges alone. It rises with the
+  // level and falls one edge after a low input, so every flop that acts on a loss sees it at the
+  // same edge, which the asynchronous fall of the level cannot give. Only a join also reads its
+  // next value.
+  // The input is gated in beside the first flop, because a fall in the same instant as the edge
+  // clears that flop only after the edge has sampled it and would reach the copy an edge late.
+  assign sampled_d = meta & ready_i;
+
   always_ff @(negedge tck_i or negedge trst_ni) begin
     if (!trst_ni) sampled_q <= '0;
-    else sampled_q <= meta;
+    else sampled_q <= sampled_d;
   end
 
-  assign level_o   = level;
-  assign sampled_o = sampled_q;
+  assign level_o        = level;
+  assign sampled_o      = sampled_q;
+  assign sampled_next_o = sampled_d;
 
 `ifndef SYNTHESIS
   // checks start one edge after trst_ni, which may fall and rise between edges
