@@ -43,3 +43,7 @@ lint_off -rule PINCONNECTEMPTY -file "*/cmb_hub_access.sv" -match "*diag_*"
 lint_off -rule UNUSEDPARAM -file "*/cmb_hub_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_hub_pkg.sv"
 lint_off -rule SYMRSVDWORD -file "*/cmb_hub_pkg.sv" -match "*abort*"
+
+// power good clears its synchronizer at once and is also gated into the sampled copy, so that a
+// fall in the instant of an edge reaches the copy at that edge
+lint_off -rule SYNCASYNCNET -file "*/cmb_hub_top*.sv" -match "*port_ready_i*"

@@ -35,17 +35,15 @@ module cmb_hub_link
   // power good
   logic [NPORT-1:0] ready_level;
   logic [NPORT-1:0] ready_sampled;
-  logic [NPORT-1:0] ready_next;
 
   cmb_hub_rsync #(
       .WIDTH(NPORT)
   ) u_rsync (
-      .tck_i         (tck_i),
-      .trst_ni       (trst_ni),
-      .ready_i       (port_ready_i),
-      .level_o       (ready_level),
-      .sampled_o     (ready_sampled),
-      .sampled_next_o(ready_next)
+      .tck_i    (tck_i),
+      .trst_ni  (trst_ni),
+      .ready_i  (port_ready_i),
+      .level_o  (ready_level),
+      .sampled_o(ready_sampled)
   );
 
   // links, pending and in effect
@@ -56,7 +54,6 @@ module cmb_hub_link
   logic [NPORT-1:0] dropped;
   logic [NPORT-1:0] lost;
   logic [NPORT-1:0] refused;
-  logic [NPORT-1:0] ready_join;
 
   // The sampled power good shows a fall one edge late. A port found fallen now had lost power
   // good before the last edge, so the event is the one that edge would have raised: a loss if
@@ -68,10 +65,6 @@ module cmb_hub_link
 
   assign fallen = sampled_past_q & ~ready_sampled;
 
-  // A join also reads the next value of the copy, so a port whose power good is already low at
-  // the edge is never linked. Its refusal still waits for the copy, like every other fall.
-  assign ready_join = ready_sampled & ready_next;
-
   always_comb begin
     pending_d = net_update_i ? net_link_i : pending_q;
     linked_d  = linked_q;
@@ -79,8 +72,8 @@ module cmb_hub_link
 
     if (host_rti_i) begin
       refused   = refused | (pending_q & ~linked_q & ~ready_sampled);
-      pending_d = pending_q & ready_join;
-      linked_d  = pending_q & ready_join;
+      pending_d = pending_q & ready_sampled;
+      linked_d  = pending_q & ready_sampled;
     end
 
     // A port without power good is parked and its request dropped. A request written at this

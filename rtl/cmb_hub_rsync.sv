@@ -5,8 +5,7 @@ module cmb_hub_rsync #(
     input  logic             trst_ni,
     input  logic [WIDTH-1:0] ready_i,
     output logic [WIDTH-1:0] level_o,
-    output logic [WIDTH-1:0] sampled_o,
-    output logic [WIDTH-1:0] sampled_next_o
+    output logic [WIDTH-1:0] sampled_o
 );
 
   logic [WIDTH-1:0] meta;
@@ -33,12 +32,11 @@ module cmb_hub_rsync #(
     assign level[i] = sync_q;
   end
 
-  // The link logic reads this copy, which changes at falling edges alone. It rises with the
+  // The link logic reads only this copy, which changes at falling edges alone. It rises with the
   // level and falls one edge after a low input, so every flop that acts on a loss sees it at the
-  // same edge, which the asynchronous fall of the level cannot give. Only a join also reads its
-  // next value.
-  // The input is gated in beside the first flop, because a fall in the same instant as the edge
-  // clears that flop only after the edge has sampled it and would reach the copy an edge late.
+  // same edge, which the asynchronous fall of the level cannot give. The input is gated in beside
+  // the first flop, because a fall in the same instant as an edge clears that flop only after
+  // the edge has sampled it and would reach the copy an edge late.
   assign sampled_d = meta & ready_i;
 
   always_ff @(negedge tck_i or negedge trst_ni) begin
@@ -46,9 +44,8 @@ module cmb_hub_rsync #(
     else sampled_q <= sampled_d;
   end
 
-  assign level_o        = level;
-  assign sampled_o      = sampled_q;
-  assign sampled_next_o = sampled_d;
+  assign level_o   = level;
+  assign sampled_o = sampled_q;
 
 `ifndef SYNTHESIS
   // checks start one edge after trst_ni, which may fall and rise between edges
