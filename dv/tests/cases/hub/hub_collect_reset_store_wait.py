@@ -22,24 +22,25 @@ def build(t):
         t.field(hub, ENGINE, 23, 0x8230_0000 | delay << 8 | 1 << 19, 0b001)
         t.write(hm.EVENT, hm.EVENT_MASK)
         hub.write(hm.EVENT, hm.EVENT_MASK)
-        t.eng_log_clear(ENGINE)
 
         # the other engines reload, so their fuse requests keep the store busy
         t.engine_reset(others, 1)
         t.write(hm.CTRL, hm.COLLECT)
-        t.engine_reset_bg(1 << ENGINE, delay, 1)
 
-        # a one-cycle pulse anywhere between macro 0 and macro 23 cuts the engine
-        hub.engines[ENGINE].reset_before_read = 1 + 2 * 8
+        # the delays walk a one-cycle pulse over the reads and store waits of macros 1 to 3,
+        # and wherever it falls the engine gets no read after it
+        t.idle(delay)
+        t.engine_reset(1 << ENGINE, 1)
+        t.eng_log_clear(ENGINE)
+        cut = 1 + 2 * 8
+        hub.engines[ENGINE].reset_before_read = cut
         result = hub.collect()
         hub.engines[ENGINE].reset_before_read = None
         assert result.errors == [ENGINE]
-        assert (ENGINE, 23) not in [(e, m) for e, m, _ in result.written]
+        later = sum(1 for e, _ in result.reads if e == ENGINE) - (cut + 1)
         t.poll(hm.EVENT, hm.EV_COLLECT_DONE, hm.EV_COLLECT_DONE, 3000)
-        t.read(hm.EVENT, hm.EV_COLLECT_DONE | hm.EV_COLLECT_ERR,
-               hm.EV_COLLECT_DONE | hm.EV_COLLECT_ERR)
-        t.eng_reads(ENGINE, hm.ENG_REPAIR(23), 0)
-        t.eng_reads(ENGINE, hm.ENG_ORIGIN(23), 0)
+        t.read(hm.EVENT, hub.event, hm.EV_COLLECT_DONE | hm.EV_COLLECT_ERR | hm.EV_CHANGED)
+        t.eng_counts(ENGINE, later, 0, 0)
 
         # every engine loads again from the store
         t.bg_wait()
