@@ -146,6 +146,14 @@ the small one.
                                                                       round
                                  ``hub_cover_collect_abort``          ABORT during a collect
                                  ``hub_cover_collect_periodic_wait``  a periodic collect falling due during PROGRAM
+                                 ``hub_collect_stale_after_reload``   an engine's stale word left out after a
+                                                                      RELOAD mends a parity error, beside a field
+                                                                      repair of the same engine
+                                 ``hub_collect_period_reload``        the period counted only while
+                                                                      ``repair_ready_o`` is high, across a RELOAD
+                                 ``hub_collect_reset_store_wait``     an engine reset walked over the reads and
+                                                                      store waits of a collect, the store kept busy
+                                                                      by fuse requests
    7     pass-through            ``hub_pass_beside_collect``          pass-through with the bus free and beside a
                                                                       collect of every engine
                                  ``hub_pass_engine_reset``            an engine held in reset and one reset during
@@ -158,6 +166,9 @@ the small one.
                                  ``hub_regs_restore_one_repair``      an unchanged image written back with one
                                                                       field repair
                                  ``hub_cover_event_clear_raise``      COLLECT_DONE cleared as collects end
+                                 ``hub_regs_periodic_status``         PERIODIC and CMD 1 in a periodic collect,
+                                                                      PERIODIC clear in a COLLECT from ``CTRL``
+                                 ``hub_regs_window_write_bound``      store window writes while every engine loads
    9     resets                  ``hub_reset_rst_mid_traffic``        ``rst_ni`` during a collect and an APB
                                                                       transfer, accesses in the first cycle after
                                  ``hub_reset_trst_mid_traffic``       ``trst_ni`` during a collect and a scan
@@ -229,12 +240,16 @@ case.
    ``post_with_seven_engines``   the memory BIST's POST within 56,000         ``hub_post_mbist_seven_engines`` ``make test``
                                  cycles
    ``fuse_answer_worst_post``    12 cycles, as above, during that POST        ``hub_post_mbist_seven_engines`` ``make test``
+   ``store_write_loading``       a store window write within 24 access        ``hub_regs_window_write_bound``  ``make test``
+                                 cycles while every engine loads, the
+                                 longest of four
    clock                         480 MHz at the slow corner                   synthesis                        ``make synth``
    ============================= ============================================ ================================ ============
 
-The store window bound (a write answered within 24 cycles) is not measured by
-a committed case. The IR and DR lengths of the scan path are compared bit by
-bit with the scan model in ``hub_jtag_link_subsets`` and
+The store window bound is taken on the access phase with the cycle of
+``pready_o`` counted, and each of the four writes also prints its own figure
+(``store_write_loading_<engine>``). The IR and DR lengths of the scan path are
+compared bit by bit with the scan model in ``hub_jtag_link_subsets`` and
 ``hub_jtag_child_idcodes`` and are not printed as figures.
 
 Cover points
@@ -357,42 +372,42 @@ never sets DIRTY) and m98 (a PROGRAM walk that stays on engine 0) are caught
 by top-level cases that read DIRTY and check the records of several engines,
 and their rows name those cases. The 18 rows of the store, fuse controller,
 server, engine bus and access units then all ran killed, and these units run
-in CI. The six survivors below belong to the collector and the register
-file, whose rows stay out of CI until each survivor has a case or a proof.
+in CI.
+
+Three of the six rows left in the collector and the register file were then
+killed by cases written for them, and each of these rows names its case. The
+hub's 30 rows now stand at 27 killed and three survivors, and the collector's
+and the register file's rows stay out of CI because of them.
 
 .. table::
 
    ===== ============================================= =========================================================
    row   fault                                         outcome
    ===== ============================================= =========================================================
-   m69   the pending command is cleared by a DONE      no case can tell, because a unit always shows its command
-         event only when PROG_DONE and LOAD_DONE meet  busy before its DONE event; not proved equivalent
-   m73   the collector loads its store word in every   no case can tell, because the word is used only after
-         cycle of its wait                             the read's own answer has been loaded; not proved
-                                                       equivalent
-   m77   a load is active only while LOADING is set    no case can tell, because LOADING is set exactly while
-         and READY clear                               READY is clear; not proved equivalent
-   m78   ``STATUS.PERIODIC`` read at bit 6             no case reads PERIODIC; a new case must poll ``STATUS``
-                                                       during a periodic collect and expect PERIODIC with CMD 1,
-                                                       and PERIODIC clear during a COLLECT written to ``CTRL``
-   m80   the period counter also counts while the      a new case must write ``COLLECT_PERIOD``, then RELOAD,
-         store loads                                   and check that the periodic collect starts no earlier
-                                                       than ``COLLECT_PERIOD`` cycles of ``repair_ready_o``
-                                                       high after the write
-   m82   an engine is cut at the end of a macro only   a new case must pulse an engine's reset while the
-         while its reset is still low                  collector waits for a macro's store word after both bus
-                                                       reads, with the store kept busy by fuse requests, and
-                                                       expect COLLECT_ERR and the rest of the engine skipped
+   m69   the pending command is cleared by a DONE      survives, because a unit always shows its command busy
+         event only when PROG_DONE and LOAD_DONE meet  before its DONE event; not proved equivalent
+   m73   the collector loads its store word in every   survives, because the word is used only after the
+         cycle of its wait                             read's own answer has been loaded; not proved equivalent
+   m77   a load is active only while LOADING is set    survives, because LOADING is set exactly while READY is
+         and READY clear                               clear; not proved equivalent
+   m78   ``STATUS.PERIODIC`` read at bit 6             killed by ``hub_regs_periodic_status``, whose poll for
+                                                       PERIODIC with CMD 1 runs out
+   m80   the period counter also counts while the      killed by ``hub_collect_period_reload``, which finds the
+         store loads                                   periodic collect running right after the RELOAD
+   m82   an engine is cut at the end of a macro only   killed by ``hub_collect_reset_store_wait``, in which the
+         while its reset is still low                  engine is read once more after a pulse in a store wait
    ===== ============================================= =========================================================
 
-The equivalence step proves a row on its own unit, whose inputs are free, so
-it cannot show m69, m73 or m77 equal. A proof of m69 and m77 on
-``cmb_hub_top_small`` with the same script ended without an answer at its
-900 s budget, and so did a second one with the registers that no reset sets
-chosen after the reset, at 600 s. The table's two waivers are taken by m19
-and m55, so these three rows need a proof that takes the unit's neighbours
-into account before the collector's and the register file's rows can join
-CI.
+The cases of m78, m80 and m82, with ``hub_collect_stale_after_reload`` and
+``hub_regs_window_write_bound``, were also run against m69, m73 and m77 and
+kill none of them. The equivalence step proves a row on its own
+unit, whose inputs are free, so it cannot show m69, m73 or m77 equal. A proof
+of m69 and m77 on ``cmb_hub_top_small`` with the same script ended without an
+answer at its 900 s budget, and so did a second one with the registers that no
+reset sets chosen after the reset, at 600 s. The table's two waivers are taken
+by m19 and m55, so these three rows need a proof that takes the unit's
+neighbours into account before the collector's and the register file's rows
+can join CI.
 
 Running
 -------
