@@ -450,23 +450,30 @@ def report_hub_covers(points):
     if unknown:
         raise CoverageError(f"cover data names unknown cover points: {' '.join(unknown)}")
     names = plan_points(BLOCKS["hub"]["plan"])
-    stray = sorted(set(labels) - set(names))
+    stray = sorted(l for l in set(labels) if l.split("__")[0] not in names)
     if stray:
         raise CoverageError(f"cover properties not in the plan: {' '.join(stray)}")
     missed = []
     print("\ncover points of the test plan")
     for name in names:
-        if name not in labels:
+        # a point seen across cases has a property for each part, name__part
+        mine = [l for l in dict.fromkeys(labels) if l == name or l.startswith(name + "__")]
+        if not mine:
             print(f"    MISSED {name}: no cover property written")
             missed.append(name)
-        elif name not in counts:
-            print(f"    MISSED {name}: not elaborated in any run")
+            continue
+        point_missed = False
+        for label in mine:
+            if label not in counts:
+                print(f"    MISSED {label}: not elaborated in any run")
+                point_missed = True
+            elif counts[label] == 0:
+                print(f"    MISSED {label}")
+                point_missed = True
+            else:
+                print(f"    hit    {label} ({counts[label]})")
+        if point_missed:
             missed.append(name)
-        elif counts[name] == 0:
-            print(f"    MISSED {name}")
-            missed.append(name)
-        else:
-            print(f"    hit    {name} ({counts[name]})")
     print(f"cover points hit: {len(names) - len(missed)} of {len(names)}, MISSED {len(missed)}")
     return missed
 

@@ -1,5 +1,7 @@
 // A point with several parts keeps a sticky flag for each part and is hit once every flag is
-// set. The flags have no reset, so a part seen before a reset of the hub still counts.
+// set in one run. A point whose parts come from different cases has a property for each part,
+// named for the point, two underscores and the part. The flags have no reset, so a part seen
+// before a reset of the hub still counts.
 `define FUSE cmb_hub_top.u_fuse
 `define LINK cmb_hub_top.u_link
 `define SERVE cmb_hub_top.u_serve
@@ -349,8 +351,20 @@ module cmb_hub_cover
                   !`STORE.changed);
   window_parity :
   cover property (@(posedge clk_i) &window_perr);
-  refuse_rule :
-  cover property (@(posedge clk_i) &refuse_apb && &refuse_tap);
+  refuse_rule__apb_unmapped :
+  cover property (@(posedge clk_i) refuse_apb[0]);
+  refuse_rule__apb_read_only :
+  cover property (@(posedge clk_i) refuse_apb[1]);
+  refuse_rule__apb_strobe :
+  cover property (@(posedge clk_i) refuse_apb[2]);
+  refuse_rule__apb_rule :
+  cover property (@(posedge clk_i) refuse_apb[3]);
+  refuse_rule__bridge_unmapped :
+  cover property (@(posedge clk_i) refuse_tap[0]);
+  refuse_rule__bridge_read_only :
+  cover property (@(posedge clk_i) refuse_tap[1]);
+  refuse_rule__bridge_rule :
+  cover property (@(posedge clk_i) refuse_tap[2]);
   meet_apb_bridge :
   cover property (@(posedge clk_i) rst_ni && `REGS.apb_access && `REGS.bus_req_i.valid &&
                   !`REGS.tap_ack_q);
@@ -358,10 +372,22 @@ module cmb_hub_cover
   cover property (@(posedge clk_i) rst_ni && |(`REGS.event_set & `REGS.event_clear));
 
   // resets
-  reset_each :
-  cover property (@(posedge clk_i) &reset_at);
-  first_access :
-  cover property (@(posedge clk_i) &first_after);
+  reset_each__load :
+  cover property (@(posedge clk_i) reset_at[0]);
+  reset_each__program :
+  cover property (@(posedge clk_i) reset_at[1]);
+  reset_each__collect :
+  cover property (@(posedge clk_i) reset_at[2]);
+  reset_each__pass :
+  cover property (@(posedge clk_i) reset_at[3]);
+  reset_each__trst_bridge :
+  cover property (@(posedge clk_i) reset_at[4]);
+  first_access__rst :
+  cover property (@(posedge clk_i) first_after[0]);
+  first_access__trst :
+  cover property (@(posedge clk_i) first_after[1]);
+  first_access__engine :
+  cover property (@(posedge clk_i) first_after[2]);
 
 endmodule
 
