@@ -625,3 +625,167 @@ reviewer who had only the requirements, the plan and the specification.
      - low
      - Each is stated once in the register map.
      - ``lbist_error_refused``, ``lbist_slice_not_run_defer``
+
+Test-access and repair-data hub
+-------------------------------
+
+The plan of the hub was reviewed in the same way before design work. Rows
+HR-01 to HR-05 come from that review. Rows HR-06 to HR-18 come from a review
+of the hub's specification by a reviewer who had no part in it and read only
+the requirements, the plan and the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - HR-01
+     - A linked port's power drops and returns while TCK is stopped. A
+       two-flop synchronizer never sees the low level, so the port stays
+       linked while its TAP was reset, and every TAP after it in the path
+       gets wrong bits with no flag.
+     - high
+     - Power good passes a reset-style synchronizer that a low level clears
+       at once. A low pulse of any width parks the port and sets LINK_LOST.
+     - ``hub_jtag_power_good_short``, ``hub_jtag_power_good_stopped``,
+       ``hub_jtag_child_power_good``, ``tb_hub_link``
+   * - HR-02
+     - The read of the blank pair after the last record returns an error.
+       The load takes the next blank pair as the end and PROGRAM appends a
+       record there, so a later load that reads the first pair blank ends the
+       list early and a newer record of the same macro lands before the older
+       one, which then wins.
+     - high
+     - The load reads the whole array, and the next free pair is the one
+       after the last pair that is not blank. PROGRAM reads a target pair
+       first and passes over one that is not blank.
+     - ``hub_records_error_end``, ``hub_program_failures``
+   * - HR-03
+     - Power falls after a record's header and before its repair word. A
+       repair word that is a multiple of the CRC polynomial (32'h8380_0000)
+       gives the CRC of zero, so the cut record loads as "no repair" and
+       replaces the earlier one.
+     - high
+     - The repair word and the header body are written and read back first,
+       and the marker last. A failed read-back programs VOID.
+     - ``hub_records_cut``, ``hub_reset_during_program``
+   * - HR-04
+     - A soft error in a store word answers the engine with ``fuse_err``. The
+       engine drops the word, and the next collect writes its zero into the
+       store as DIRTY, which PROGRAM then fuses over the good record. A
+       periodic collect likewise overwrites an image restored through the
+       window before an engine has loaded it.
+     - high
+     - A HELD bit per word, set by a window write or an answer with
+       ``fuse_err`` and cleared by a clean answer. The collector leaves HELD
+       words alone. RELOAD mends a parity error.
+     - ``hub_collect_parity_held``, ``hub_collect_restore_periodic``
+   * - HR-05
+     - Software restores an image through the window, mostly unchanged, and
+       every word becomes DIRTY, so PROGRAM fills the array with duplicates
+       and raises FUSE_FULL before it reaches a real field repair.
+     - medium
+     - A window write sets DIRTY only when it changes the word.
+     - ``hub_regs_restore_one_repair``, ``hub_program_restore_image``
+   * - HR-06
+     - A load clears HELD, so after a RELOAD that mends a parity error, or
+       after ``rst_ni``, an engine still holds the stale or dropped word. The
+       next collect takes it as a field repair, and PROGRAM fuses it over the
+       good record.
+     - high
+     - The collector leaves a macro whose ORIGIN shows no field entry.
+     - ``hub_collect_stale_after_reload``
+   * - HR-07
+     - PROGRAM takes a DIRTY word with a parity error, computes the CRC over
+       the corrupted value and fuses a record that loads as valid and replaces
+       the earlier one for good.
+     - high
+     - PROGRAM raises PARITY_ERR for such a word, writes no record, leaves it
+       DIRTY and goes on.
+     - ``hub_program_failures``, ``tb_hub_fuse``
+   * - HR-08
+     - A window or collector write lands between a fuse answer's store read
+       and its HELD update. The clean answer clears HELD while the engine
+       holds the word from before the write, so a later collect overwrites
+       the newer word.
+     - high
+     - An answer whose read comes before such a write sets HELD instead of
+       clearing it.
+     - no test places a write in that window; the rule is in the store's RTL
+       only
+   * - HR-09
+     - Nothing cleared a lost port's pending bit, so the next Run-Test/Idle
+       linked it again with its TAP reset to a different state.
+     - medium
+     - A loss clears the port's pending bit, and power good is taken as it
+       stood before the edge.
+     - ``hub_jtag_power_good_short``, ``hub_jtag_power_good_stopped``,
+       ``hub_jtag_refused_held``
+   * - HR-10
+     - The specification withdrew a fuse request at ``rst_ni`` while the
+       array must answer every request, so a late acknowledge could be taken
+       for the first read of the new load.
+     - medium
+     - The array is reset with ``rst_ni`` and answers no request raised
+       before it.
+     - ``hub_reset_during_program``
+   * - HR-11
+     - An APB transfer whose access phase runs on across ``rst_ni`` had no
+       outcome, so it could be carried out twice or hang.
+     - medium
+     - It is answered with ``PSLVERR`` after the release and changes nothing.
+     - ``hub_reset_rst_mid_traffic``
+   * - HR-12
+     - Accesses of the two ports that do not meet in one cycle had no order,
+       so a command could start while a window write of the other port was
+       still under way.
+     - medium
+     - The register file serves one access at a time, and a pass-through does
+       not hold up the other port.
+     - ``hub_regs_window_write_bound``; no case places an access of one port
+       behind a window access of the other
+   * - HR-13
+     - The table of meeting requests refused the second of two commands even
+       where the ordinary rules take it (an ABORT meeting a COLLECT).
+     - medium
+     - The second access is taken under the ordinary rules.
+     - no case places accesses of both ports in one cycle
+   * - HR-14
+     - The link events crossed into ``clk_i`` as toggles, so a reset of
+       either domain alone raised an event.
+     - medium
+     - They cross as pulses, whose rising edge raises the event.
+     - ``hub_reset_trst_mid_traffic``, ``hub_jtag_reset_trst``
+   * - HR-15
+     - The per-engine registers of engines at or above ``neng`` were not
+       defined, so a window write could alias another engine's word.
+     - low
+     - They are refused.
+     - ``hub_regs_refusals`` (the engine window past the last engine); no case
+       reads the registers of an absent engine on the small configuration
+   * - HR-16
+     - A window write of an unchanged word sets HELD, so a field repair that
+       an engine made before it is not collected until the engine is served
+       again.
+     - low
+     - None. A window write sets HELD as the block's rules require, and the
+       specification tells software to restore an image before the engines
+       are released.
+     - not applicable
+   * - HR-17
+     - The collect bound of 2,000 cycles does not hold with continuous
+       pass-through traffic, which takes every other turn.
+     - low
+     - The bound is stated without pass-through traffic.
+     - ``hub_collect_full_eight``
+   * - HR-18
+     - The specification said a cut record loads as bad or blank, but one cut
+       only in its VOID write loads as valid, and periodic collects start at
+       least, not exactly, a period apart.
+     - low
+     - Both are stated as they are.
+     - ``hub_records_cut``
