@@ -2,6 +2,8 @@
 # usage: equiv_change.sh ROUTE TOP BEFORE_TREE AFTER_TREE WORKDIR [CLOCKS] [RESETS]
 # ROUTE is netlist, netlist_reset, ref or named; each tree holds rtl/TOP.f of one side of an RTL change
 # CLOCKS and RESETS are comma lists (defaults clk_i,tck_i and rst_ni,trst_ni)
+# EQUIV_FILES names the file list inside each tree, rtl/TOP.f by default, so that a unit can be taken alone
+# EQUIV_PARAMS holds NAME=VALUE words that set the parameters of such a unit
 # exit 0 only when eqcheck proves the two sides equal
 set -euo pipefail
 route=$1
@@ -13,6 +15,11 @@ clocks=${6:-clk_i,tck_i}
 resets=${7:-rst_ni,trst_ni}
 budget=${EQUIV_BUDGET_S:-900}
 threads=${EQUIV_THREADS:-1}
+files=${EQUIV_FILES:-rtl/$top.f}
+params=()
+for word in ${EQUIV_PARAMS:-}; do
+  params+=(-G "$word")
+done
 here=$(cd "$(dirname "$0")" && pwd -P)
 
 lib_dir=${LIB_DIR:-${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM}
@@ -23,13 +30,13 @@ libs=(
   "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
 )
-synth_flags=(--same-polarity --threads "$threads"
+synth_flags=("${params[@]}" --same-polarity --threads "$threads"
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*')
 for lib in "${libs[@]}"; do
   synth_flags+=(--lib "$lib")
 done
 for side in "$before" "$after"; do
-  [[ -f $side/rtl/$top.f ]] || { echo "equiv_change: $side/rtl/$top.f is missing"; exit 1; }
+  [[ -f $side/$files ]] || { echo "equiv_change: $side/$files is missing"; exit 1; }
 done
 
 [[ -n $work && $work != / ]] || { echo "equiv_change: no work folder"; exit 1; }
@@ -42,7 +49,7 @@ synth_named() {
   local side=$1 tree=$2
   shift 2
   gatesyn --top "$top" "${synth_flags[@]}" --registers keep "$@" -o "$work/in/$side.v" \
-    -F "$tree/rtl/$top.f" > "$work/synth_$side.log" 2>&1 || { tail -20 "$work/synth_$side.log"; exit 1; }
+    -F "$tree/$files" > "$work/synth_$side.log" 2>&1 || { tail -20 "$work/synth_$side.log"; exit 1; }
 }
 
 # both sides from reset, registers free, the stages of the synthesized side as hints
@@ -96,18 +103,18 @@ case $route in
   # the side before the change synthesized with its stages, proved against the RTL after it
   netlist)
     gatesyn --top "$top" "${synth_flags[@]}" --stages "$work/stages" -o "$work/before.v" \
-      -F "$before/rtl/$top.f" > "$work/synth.log" 2>&1 || { tail -20 "$work/synth.log"; exit 1; }
+      -F "$before/$files" > "$work/synth.log" 2>&1 || { tail -20 "$work/synth.log"; exit 1; }
     echo "equiv_change: $top before the change synthesized in $(($(date +%s) - start)) s"
     EQUIV_BUDGET_S=$budget EQUIV_THREADS=$threads bash "$here/equiv_netlist.sh" "$top" \
-      "$after/rtl/$top.f" "$work/before.v" "$work/check" "$clocks" "$work/stages"
+      "$after/$files" "$work/before.v" "$work/check" "$clocks" "$work/stages"
     ;;
 
   # the same netlist and stages against the reference of the side after, both from reset
   netlist_reset)
-    gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/findings.txt" \
-      -F "$after/rtl/$top.f" > "$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
+    gatesyn ref --top "$top" "${params[@]}" -o "$work/in/ref.v" --findings "$work/findings.txt" \
+      -F "$after/$files" > "$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
     gatesyn --top "$top" "${synth_flags[@]}" --stages "$work/in/hints" -o "$work/in/before.v" \
-      -F "$before/rtl/$top.f" > "$work/synth.log" 2>&1 || { tail -20 "$work/synth.log"; exit 1; }
+      -F "$before/$files" > "$work/synth.log" 2>&1 || { tail -20 "$work/synth.log"; exit 1; }
     echo "equiv_change: $top before the change synthesized in $(($(date +%s) - start)) s"
     write_job "['in/ref.v', 'in/ref.v.boxes']" "['in/before.v', 'in/ref.v.boxes']" yes
     run_job
@@ -117,8 +124,8 @@ case $route in
   # Leave the search open, because with search: moved the checker gave no answer within a
   # minute, as the moved registers load on other conditions.
   ref)
-    gatesyn ref --top "$top" -o "$work/in/ref.v" --findings "$work/findings.txt" \
-      -F "$before/rtl/$top.f" > "$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
+    gatesyn ref --top "$top" "${params[@]}" -o "$work/in/ref.v" --findings "$work/findings.txt" \
+      -F "$before/$files" > "$work/ref.log" 2>&1 || { tail -20 "$work/ref.log"; exit 1; }
     synth_named after "$after" --stages "$work/in/hints"
     echo "equiv_change: $top flattened on both sides in $(($(date +%s) - start)) s"
     write_job "['in/ref.v', 'in/ref.v.boxes']" "['in/after.v', 'in/ref.v.boxes']" yes
