@@ -435,7 +435,10 @@ def cover_counts(points, cover_file):
     cover_name = os.path.relpath(cover_file, ROOT)
     for (name, _, _, kind, comment), point in points.items():
         if name == cover_name and kind == "user":
-            counts[comment.split(".")[-1]] += point["count"]
+            # Verilator writes a doubled underscore of a label as _ and __05F
+            label = re.sub(r"__0([0-9A-F]{2})", lambda m: chr(int(m.group(1), 16)),
+                           comment.split(".")[-1])
+            counts[label] += point["count"]
     return counts
 
 
