@@ -292,14 +292,12 @@ Each of the following must be seen in a passing suite.
                               mask
    ``serve_parity``           a fuse answer with ``fuse_err`` for a parity error           ``hub_collect_parity_held``
    ``serve_drop``             a fuse answer dropped for an engine reset                    ``hub_reset_engine_mid_traffic``
-   ``serve_macro_range``      a fuse request for macro 24 or more                          none yet
-   ``serve_collect_meet``     a collect write and a fuse request on one store word         none yet
+   ``serve_macro_range``      a fuse request for macro 24 or more                          none
+   ``serve_collect_meet``     a collect write and a fuse request on one store word         none
    ``collect_skip_ready``     a collect skip for MEM_READY clear                           ``hub_collect_field_repairs``
    ``collect_skip_pending``   a collect skip for PENDING                                   ``hub_collect_field_repairs``
-   ``collect_skip_held``      a collect skip for HELD                                      ``hub_collect_parity_held``,
-                                                                                           ``hub_collect_restore_periodic``
-   ``collect_err``            a collect cut by ``PSLVERR`` and by an engine reset          ``hub_collect_pslverr``,
-                                                                                           ``hub_collect_engine_reset``
+   ``collect_skip_held``      a collect skip for HELD                                      ``hub_random_faults_small``
+   ``collect_err``            a collect cut by ``PSLVERR`` and by an engine reset          ``hub_collect_engine_reset``
    ``collect_periodic_wait``  a periodic collect falling due while a command runs          ``hub_cover_collect_periodic_wait``
    ``collect_abort``          ABORT during a collect                                       ``hub_cover_collect_abort``
    ``pass_turn``              a pass-through and a collector transfer waiting together     ``hub_pass_beside_collect``
@@ -307,23 +305,19 @@ Each of the following must be seen in a passing suite.
    ``window_clean``           a window write that leaves DIRTY clear                       ``hub_regs_restore_one_repair``
    ``window_parity``          a window read and a window write of a word with a parity     ``hub_regs_events_irq``
                               error
-   ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals``,
-                                                                                           ``hub_jtag_access_root``
-   ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none yet
+   ``refuse_rule``            each refusal rule, over APB and through the bridge           none
+   ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none
    ``event_clear_raise``      an event raised in the cycle of the write that clears it     ``hub_cover_event_clear_raise``
-   ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    ``hub_reset_rst_mid_traffic``,
-                              a pass-through, ``trst_ni`` during a bridge access           ``hub_reset_during_program``,
-                                                                                           ``hub_reset_trst_mid_traffic``
-   ``first_access``           an access in the first cycle after each reset                ``hub_reset_rst_mid_traffic``,
-                                                                                           ``hub_reset_engine_mid_traffic``,
-                                                                                           ``hub_reset_trst_mid_traffic``
+   ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    none
+                              a pass-through, ``trst_ni`` during a bridge access
+   ``first_access``           an access in the first cycle after each reset                none
    ========================== ============================================================ ===================================
 
-A point marked none yet has no case that aims at it, and the bridge side of
-``refuse_rule`` is hit only by an unmapped offset. ``dv/tb/cmb_hub_cover.sv``
-holds one cover property for each point, labelled with its name, and ``make
-coverage`` counts them under Verilator and fails on a point that is missed
-or that this table does not name.
+Each point is recorded by a cover property of ``dv/tb/cmb_hub_cover.sv``, which is bound
+into every ``cmb_hub_top`` of the top-level and JTAG testbenches, and ``make coverage``
+fails when a point is not hit. A point whose parts come from different cases has a
+property for each part. The case column names passing cases that hit the point in the
+coverage run, and a point marked none was hit by no passing case.
 
 Review cases
 ------------
