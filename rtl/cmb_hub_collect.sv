@@ -426,11 +426,22 @@ module cmb_hub_collect
     else if (st_q == S_IDLE && dec_write) st_word_q <= repair_q;
   end
 
+  // A fuse answer in flight for the word can set HELD after the decision. The write then turns
+  // into a read whose answer is dropped, so a held word is never written.
+  logic write_held;
+
+  always_comb begin
+    write_held = 1'b0;
+    for (int unsigned w = 0; w < NWORD; w++) begin
+      if (st_addr_q == STORE_ADDR_W'(w)) write_held = held_i[w];
+    end
+  end
+
   always_comb begin
     store_req_o           = '0;
     store_req_o.valid     = st_q == S_READ || st_q == S_WRITE;
-    store_req_o.write     = st_q == S_WRITE;
-    store_req_o.set_dirty = st_q == S_WRITE;
+    store_req_o.write     = st_q == S_WRITE && !write_held;
+    store_req_o.set_dirty = st_q == S_WRITE && !write_held;
     store_req_o.addr      = st_addr_q;
     store_req_o.wdata     = st_word_q;
   end
@@ -445,7 +456,7 @@ module cmb_hub_collect
     end else begin
       done_o       <= finish;
       err_o        <= skip;
-      changed_o    <= st_q == S_WRITE && store_gnt_i;
+      changed_o    <= st_q == S_WRITE && store_gnt_i && !write_held;
       parity_err_o <= dec_take && st_perr_q;
     end
   end
