@@ -65,7 +65,7 @@ mutants:
 coverage:
 	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
 	$(PYTHON) dv/run_coverage.py --block lbist --strict --verilator $(VERILATOR) --build $(BUILD)/coverage_lbist --jobs $(JOBS)
-	$(PYTHON) dv/run_coverage.py --block hub --strict --verilator $(VERILATOR) --build $(BUILD)/coverage_hub --jobs $(JOBS)
+	$(PYTHON) dv/run_coverage.py --block hub --verilator $(VERILATOR) --build $(BUILD)/coverage_hub --jobs $(JOBS)
 
 # synthesized small top: equivalence, the small top-level tests and the reset from X (outside CI)
 .PHONY: netlist

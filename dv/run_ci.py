@@ -18,7 +18,7 @@ STEPS = {
     "elab": ([], 0.0),
     "test": (["TEST_SKIP=top_verilator"], 0.5),
     "coverage": ([], 0.5),
-    "formal": ([], 0.125),
+    "formal": ([], 0.25),
     "mutants": ([], 0.125),
 }
 
