@@ -343,6 +343,41 @@ named here.
           PROGRAM appends one record                                       ``hub_program_restore_image``
    ====== ================================================================ ==================================
 
+Proofs
+------
+
+``make formal`` runs the hub's SymbiYosys tasks of ``dv/formal/hub/hub.sby`` on
+``cmb_hub_top_small``. Each property is also written as concurrent SVA in
+``dv/tb/cmb_hub_props.sv``, which is bound into ``cmb_hub_top`` in both hub
+testbenches, so every top-level and JTAG case checks it. The repair-side tasks
+replace the store RAM with one that returns any word, parity errors included,
+because none of their properties depends on the stored data. The link tasks
+hold ``clk_i`` stopped and the repair side in reset.
+
+.. table::
+
+   ============= ================================================================ ============= ======================
+   task          property                                                         engine        result
+   ============= ================================================================ ============= ======================
+   ``link``      a port changes between parked and linked only in Run-Test/Idle,  abc pdr       proved
+                 on a reset or on a power-good loss
+   ``follow``    every linked TAP is in the host's state                          abc pdr       proved
+   ``program``   PROGRAM writes only inside its target pair, a repair word once,  abc pdr       proved
+                 and a header as its body, then its marker, then VOID
+   ``marker``    the marker is programmed only after both read-backs passed       abc bmc3      bounded, 116 steps
+   ``collect``   a store word the collector writes is not HELD                    abc bmc3      bounded, 100 steps
+   ``serve``     every fuse request is answered once, within 12 cycles, and       abc pdr       proved
+                 never across an engine reset
+   ``ebus``      an engine bus transfer never waits on an engine in reset         abc pdr       proved
+   ``cover_*``   the antecedents of the link, serve, collect and program tasks    smtbmc yices  reached
+   ============= ================================================================ ============= ======================
+
+The marker task reaches the first records of a PROGRAM only, because the
+load of the small hub takes about 85 cycles and the first marker comes at step
+112. The collect task found a collector write granted in the cycle after a
+fuse answer with a parity error had set the word's HELD bit. The collector now
+turns such a write into a read whose answer it drops.
+
 Mutants
 -------
 
