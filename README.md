@@ -1,7 +1,9 @@
 # Colesberg-MBIST
 
 Release 1.1: the memory BIST of release 1.0 and its first companion, the
-logic BIST controller of the same engine.
+logic BIST controller of the same engine. The second companion, the
+test-access and repair-data hub of a chiplet, is in the repository and runs
+in CI, and is not yet released (see its known issues).
 
 Colesberg-MBIST is the in-system memory self-test and repair controller of one
 hardware DEFLATE engine. It sits between the engine and its 24 SRAM macros
@@ -151,19 +153,92 @@ design in `doc/lbist_architecture.rst`, the phase-shifter table in
 `doc/lbist_taps.rst`, the test plan in `doc/lbist_verification.rst`, and the
 review rows LR-01 to LR-16 in `doc/design_review.rst`.
 
+## Test-access and repair-data hub
+
+`cmb_hub_top` is placed once in each chiplet. It is the chiplet's node in the
+package's JTAG tree, linking the TAPs of the engines' memory BIST and logic
+BIST controllers and the host TAPs of child hubs into the scan path, and it
+keeps the chiplet's repair data: it reads the fuse array at power-on, holds
+the repair word of every engine macro in a repair store, answers the engines'
+fuse ports from it, collects the repairs made in the field and appends them to
+the fuse array on command. It is a block of its own, with its own file list
+(`rtl/cmb_hub_top.f`), register header (`include/cmb_hub_regs.h`) and
+documents, and it reuses the TAP controller, the clock-crossing bridge and the
+synchronizer of the memory BIST.
+
+```
+  host TAP (pins or parent hub)        APB4                         fuse array
+      |                                  |                              |
++-----v-----------+  bridge  +-----------v---------+  commands  +-------v--------+
+| u_access        |<-------->| u_regs              |<---------->| u_fuse         |
+| TAP, HUBNET DR  |          | registers, window,  |            | load, append,  |
+| (LINK, SIBs)    |          | events, pass-through|            | verify, void   |
++-----+-----------+          +-----+---------+-----+            +-------+--------+
+      | host state, LINK           |         |                          |
++-----v-----------+          +-----v-----+ +-v-----------+   +----------v---------+
+| u_link          |          | u_apb     | | u_collect   |-->| u_store            |
+| park, link at   |          | engine    |<| STATUS,     |   | 1-port RAM, parity,|
+| RTI, port TRST, |          | bus master| | REPAIRn,    |   | DIRTY, HELD,       |
+| bypass chain    |          +-----+-----+ | ORIGINn     |   | arbiter            |
++-----+-----------+                |       +-------------+   +----------+---------+
+      | TMS/TDI/TDO/TRST per port  | psel per engine                    |
+      v                            v                          +---------v---------+
+ MBIST TAPs, LBIST TAPs,    engines' memory BIST APB slaves   | u_serve           |--> engines'
+ child hubs                                                   | round robin       |    fuse ports
+                                                              +-------------------+
+```
+
+- Eight engines and three child hubs in the default configuration (19 link
+  ports), two engines, one child and 16 fuse words in the small one.
+- Link network: every port parked (TMS low, in Run-Test/Idle) or linked
+  (following the host TAP). Links written through the HUBNET register take
+  effect at a falling edge of TCK in Run-Test/Idle. Host Test-Logic-Reset
+  parks every port and holds every port TRST low. Power good of each port
+  passes a reset-style synchronizer that a low level clears at once, so a
+  power loss with TCK stopped parks the port and sets LINK_LOST. The scan path
+  is the hub's own register, then the linked ports in ascending index, through
+  bypass multiplexers with no added flop.
+- Host TAP with IDCODE 32'h1CB2_0001 and the HUBNET instruction: the LINK
+  register, a status segment and a register-access segment through the
+  bridge.
+- Fuse records of two words (header with marker, VOID bit, engine, macro and
+  CRC-8, then the repair word). The load reads the whole array, takes later
+  records over earlier ones, counts bad pairs and puts the next free pair
+  after the last pair that is not blank. PROGRAM appends a record for each
+  DIRTY store word: pre-read, repair word and header body, read-back, marker
+  last, VOID and one retry on any failed read-back, PROG_FAIL, FUSE_FULL,
+  ABORT at a record boundary.
+- Repair store of 192 words with parity in one single-port RAM (the
+  `fakeram7_256x34` macro in layout), DIRTY and HELD flags, one arbiter.
+- Fuse server: eight fuse ports in the memory BIST's protocol, round robin,
+  answers dropped across an engine reset, parity errors answered with
+  `fuse_err`.
+- Engine bus master and collector: pass-through windows at `0x1000*(e+1)`,
+  turns with the collector, no transfer to or wait on an engine in reset.
+  COLLECT with an engine mask and a periodic collect read STATUS, REPAIRn and
+  ORIGINn, leave PENDING, HELD and fuse-only words alone, and keep the
+  UNREPAIRABLE bits.
+- APB4 register file with commands, refusals, events, `irq_o`, sticky
+  `hub_err_o` and the store window, whose writes set DIRTY only when they
+  change the word.
+
+The ports and registers are specified in `doc/hub_interface.rst`, the design
+in `doc/hub_architecture.rst`, the test plan in `doc/hub_verification.rst` and
+the review rows HR-01 to HR-18 in `doc/design_review.rst`.
+
 ## Running
 
 ```
 make ci        # lint, elab, test, coverage, formal and mutants, as the CI runs them
-make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small, cmb_collar_hist and cmb_lbist_top
-make test      # unit, top-level, JTAG and analyzer tests of both blocks in both simulators
+make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small, cmb_collar_hist, cmb_lbist_top, cmb_hub_top and cmb_hub_top_small
+make test      # unit, top-level, JTAG, OpenOCD and analyzer tests of the three blocks in both simulators
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
 make coverage  # top-level tests of each block in Verilator with line, branch and cover-point coverage
-make formal    # SymbiYosys proofs of both blocks
+make formal    # SymbiYosys proofs of the three blocks
 make mutants   # the mutation table
-make synth     # cmb_top and cmb_lbist_top at 480 MHz, ASAP7 slow corner (outside CI)
-make pnr       # layout of cmb_top_small, cmb_collar_hist and cmb_lbist_top, then routed-netlist equivalence (outside CI)
-make netlist   # synthesized cmb_top_small and cmb_lbist_top: equivalence, top-level tests, reset from X (outside CI)
+make synth     # cmb_top, cmb_lbist_top and cmb_hub_top at 480 MHz, ASAP7 slow corner (outside CI)
+make pnr       # layout of cmb_top_small, cmb_collar_hist, cmb_lbist_top and cmb_hub_top, then routed-netlist equivalence (outside CI)
+make netlist   # synthesized cmb_top_small, cmb_lbist_top and cmb_hub_top: equivalence, top-level tests, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
 ```
 
@@ -179,8 +254,10 @@ therefore lays out three designs from one configuration and one SDC
 `cmb_top_small`, the whole memory BIST at the small configuration,
 `cmb_collar_hist`, one full-size history collar, which carries the engine's
 functional paths at 480 MHz and is placed sixteen times in the block, and
-`cmb_lbist_top`, the whole logic BIST at its default configuration. Each
-routed netlist is then proved equal to its RTL.
+`cmb_lbist_top`, the whole logic BIST at its default configuration, and
+`cmb_hub_top`, the whole hub at its default configuration with its store on
+the `fakeram7_256x34` macro. Each routed netlist is then proved equal to its
+RTL.
 
 ## Measured results
 
@@ -190,14 +267,14 @@ routed netlist is then proved equal to its RTL.
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 100% (2,000 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +134.3 ps (`clk_i`), +146.6 ps (port to port), no path failing | `make synth` |
-| functional path through a collar, worst, before layout | 625 ps | 478.3 ps (history write enable) | `make synth` |
-| cells, registers | not set | 153,177 cells, 37,690 registers | `make synth` |
-| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +385.0 ps (slow) and +509.7 ps (fast), hold +46.8 ps and +18.1 ps, no unrouted net, no DRC violation, 29,503 cells | `make pnr` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +60.3 ps (`clk_i`), +137.6 ps (port to port), no path failing | `make synth` |
+| functional path through a collar, worst, before layout | 625 ps | 487.3 ps (history write enable) | `make synth` |
+| cells, registers | not set | 153,442 cells, 37,692 registers | `make synth` |
+| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +393.9 ps (slow) and +508.7 ps (fast), hold +46.4 ps and +19.0 ps, no unrouted net, no DRC violation, 29,485 cells | `make pnr` |
 | layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells | `make pnr` |
 | functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps) | `make pnr` |
-| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 58 s and `cmb_collar_hist` in 2 s | `make pnr` |
-| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 25 s (25,819 cells) | `make netlist` |
+| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 41 s and `cmb_collar_hist` in 5 s | `make pnr` |
+| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 33 s (25,792 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
@@ -212,20 +289,48 @@ routed netlist is then proved equal to its RTL.
 | fixed cost of one test beyond its patterns, in POST, slices and software runs, ROM answering within four cycles | at most `L*D+2G+64` cycles | every measured test within it, at least 29 cycles to spare (default POST, segment 0: 933 of 962) | `make test` (`lbist_fixed_cost`, `lbist_fixed_cost_short`, `lbist_mixed_slices`, `lbist_post_full`) |
 | signatures and verdicts against the reference model, 200 random cases with and without one injected fault | every case agrees | 200 of 200 (120 small, 80 mixed configuration) | `make test` (`lbist_random`, `lbist_random_mixed`) |
 | MISR width | at least 32 bits | 32 bits | configuration |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +175.2 ps (`clk_i`), 7,715 cells, 1,913 registers | `make synth` |
-| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +373.0 ps (slow) and +490.4 ps (fast), hold +44.0 ps and +28.0 ps, no unrouted net, no DRC violation, 9,007 cells | `make pnr` |
-| routed netlist equal to its RTL | proved | proved in 3 s | `make pnr` |
-| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 4 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +242.7 ps (`clk_i`), 7,701 cells, 1,918 registers | `make synth` |
+| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +377.6 ps (slow) and +492.5 ps (fast), hold +42.4 ps and +29.6 ps, no unrouted net, no DRC violation, 9,048 cells | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 14 s | `make pnr` |
+| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 11 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
 | line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
 | mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
 | the logic BIST's share of a CI run (first run) | not set | top-level suites 67 s (simulator of record) and 226 s (Verilator), JTAG test 68 s, model checks 4 s, coverage 54 s, proofs 811 s, each beside the memory BIST's runs of its step | `.ci/run` |
 
+
+### Test-access and repair-data hub
+
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| `repair_ready_o` after the release of `rst_ni`, 256 fuse words answering in 4 cycles, eight engines requesting | 1,500 cycles | 1,224 cycles | `make test` (`hub_load_full_array`) |
+| worst fuse answer, eight engines requesting at once | 12 cycles | 10 cycles | `make test` (`hub_load_full_array`) |
+| full collect of eight engines, no pass-through traffic | 2,000 cycles | 1,183 cycles | `make test` (`hub_collect_full_eight`) |
+| pass-through beside a running collect | one collector transfer plus 2 cycles beyond the engine's transfer (14 cycles here) | 9 cycles (5 with the bus free) | `make test` (`hub_pass_beside_collect`) |
+| store window write with eight engines loading | 24 cycles | 11 cycles | `make test` (`hub_regs_window_write_bound`) |
+| POST of a full memory BIST fed by the hub beside seven engines loading | 56,000 cycles | 51,500 cycles, worst fuse answer 10 cycles | `make test` (`hub_post_mbist_seven_engines`) |
+| random traffic against the reference model | every transaction agrees | 280 transactions in six cases on fixed seeds, small and default configuration, all agree | `make test` (`hub_random_*`) |
+| scan path, link rules, hierarchy two levels deep, OpenOCD | every case passes | 18 JTAG and system cases and the OpenOCD test pass | `make test` (`hub_jtag_*`, `hub_system_*`, hub OpenOCD) |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +46.5 ps (`clk_i`), +147.4 ps (ports), 9,780 cells, 2,100 registers | `make synth` |
+| layout of `cmb_hub_top` with its store macro, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +148.7 ps (slow) and +234.1 ps (fast), hold +47.5 ps and +24.7 ps, no unrouted net, no DRC violation, 12,388 cells | `make pnr` |
+| TDO return through the bypass chain, slow corner | 2 ns of the half TCK period | about 1.06 ns (+936.9 ps) | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 19 s | `make pnr` |
+| synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 19 s; `hub_load_full_array` (ready after 1,223 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
+| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,068 of 1,076), 98.2% of branches (427 of 435) | `make coverage` |
+| test plan cover points | all | 35 of 41 (see known issues) | `make coverage` |
+| proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps; no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
+| mutation rows of the hub | each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 surviving (see known issues) | `make mutants` |
+
 ## Known issues
 
-No test is known to fail. The checks below are skipped, limited or over
-their aim:
+No test of the memory BIST or the logic BIST is known to fail. Five of the
+hub's random cases fail in Verilator only and are listed in
+`dv/tests/known_failures.txt`: Verilator's random start gives `trst_ni` no
+falling edge, so the port TAP models and the hub's TCK flops start unreset and
+the models report a parked TAP outside Run-Test/Idle. They pass in the
+simulator of record, also from its random start. The checks below are
+skipped, limited or over their aim:
 
 - The bridge liveness proof runs in CI but took 827 s, 873 s and 580 s there
   in three runs, over the five minutes aimed at for one proof. Narrower
@@ -259,15 +364,15 @@ their aim:
   test places the end of a transparent pass on the grant of a repair, or two
   unrepairable results on different streams in one cycle. The unit testbenches
   of the repair manager and the fault response cover both.
+- The change that moved the quiesce unit's request fields and window into
+  the memory BIST's window scheduler is proved equal only on that unit
+  (`cmb_sched_win` with the quiesce unit inside, from reset, at both
+  configurations). Four routes on the whole `cmb_top_small` gave no answer
+  within 15 minutes, because the moved registers have no partner on the other
+  side. The memory BIST suite passes unchanged after it.
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
-- The memory BIST's bridge can copy a status snapshot that changed under the
-  copy when an `rst_ni` pulse shorter than the synchronizer round trip meets
-  a snapshot in flight (bits 10:3 of its status segment, which the next
-  snapshot corrects). A logic BIST test found it through the bridge's own
-  assertion. The logic BIST takes its status through a snapshot of its own
-  and is not affected. The bridge is unchanged.
 
 Logic BIST:
 
@@ -285,3 +390,46 @@ Logic BIST:
   are not checked against a real engine's scan trees, and the segment model
   stands in for the engine, so no figure here speaks of fault coverage of
   the engine's logic.
+
+Test-access and repair-data hub:
+
+- Three of the hub's 30 mutation rows survive: the pending command cleared
+  only when two done events meet, the collector's store word loaded in every
+  waiting cycle, and a load counted active only while READY is clear. Each is
+  equal in behaviour within the hub but not within its unit alone, and the
+  equivalence step, which proves a row on its own unit with free inputs, did
+  not prove them on the small top within 900 s. The rows of the collector and
+  the register file therefore stay out of CI, and the hub is not released.
+- Six of the 41 cover points of the hub's test plan are not hit: a fuse
+  request for a macro index of 24 or more (the engine model never asks for
+  one), a collect write meeting a fuse request on one word, the bridge side of
+  the refusal rules other than an unmapped offset, an APB and a bridge access
+  in one cycle, `rst_ni` during the load and `trst_ni` during a bridge access,
+  and an access in the first cycle after `trst_ni` and after an engine reset.
+  The hub's coverage step reports them and does not fail on them.
+- No test places a write between a fuse answer's store read and its HELD
+  update, or accesses of both ports in one cycle (review rows HR-08, HR-12
+  and HR-13). The collector's proof covers the first at the small
+  configuration.
+- The proof that PROGRAM marks a record only after both read-backs is bounded
+  at 116 steps, which reaches the first records of a PROGRAM only, and the
+  collector's proof at 100 steps. Both replace the store RAM with one that
+  returns any word. The link proofs hold `clk_i` stopped.
+- The hub's margin before layout is small (+46.5 ps on `clk_i`), and one
+  synthesis run missed by 2 ps on the path from `eng_pready_i` into the bus
+  master. Every layout met with about 145 ps or more.
+- The fuse answers are gated by `eng_rst_ni` without a flop, so `eng_rst_ni`
+  must arrive within 35% of the cycle, and the scan path assumes a
+  clock-to-TDO of at most 4 ns for every TAP on a port. Each engine's
+  `penable_i` must be gated with its own select, because the engine bus
+  shares its enable.
+- The system test connects `cmb_top_small`, which has four macros, so every
+  collect of it ends with COLLECT_ERR when it reads REPAIR4.
+- The netlist runs simulate a copy of the netlist that declares the
+  top's configuration parameter, and `hub_xcheck_outputs_known` does not run
+  on the netlist because it reaches into the RTL's store array.
+- The access segment's captured address and data have no reset, as in the
+  memory BIST, so after TRST a four-state simulation shifts unknown bits into
+  the TAPs behind the hub until the first access.
+- The default-configuration build of the link unit testbench takes several
+  minutes in Verilator.
