@@ -267,10 +267,12 @@ Status segment, captured at Capture-DR:
    ===== ============== ==========================================================
 
 Bits 3 to 10 come from one snapshot taken in a single ``clk_i`` cycle through
-the bridge. LINK_LOST and LINK_REFUSED are flags of the TCK side. The
-Capture-DR of HUBNET that loads them clears them, and Test-Logic-Reset clears
-them too. A flag set in the same TCK cycle as its capture is kept for the
-next capture.
+the bridge. LINK_LOST and LINK_REFUSED are flags of the TCK side. A
+Capture-DR of HUBNET with SIB status open loads them and clears them at the
+next falling edge of TCK, and Test-Logic-Reset clears them too. A flag set at
+that edge is kept for the next capture. Update-DR of HUBNET rewrites every
+LINK bit, so a scan that is meant for the SIBs alone shifts the captured LINK
+value back in.
 
 The access segment has the layout and the rules of the memory BIST's access
 segment: bit 0 GO, bit 1 WRITE, bits 11:2 the word address (byte address
@@ -405,7 +407,7 @@ single-port RAM. Beside each word sit two flags in flops:
 
 The store's users are the fuse server, the fuse controller, the collector
 and the register window, one RAM access per cycle. The server has priority.
-The other three take turns in round robin, and one of them that has waited 8
+The other three take turns in round robin, and one of them that has waited 6
 cycles is served before the server. The fuse controller and the collector
 never run together. Every user other than the server is granted within 9
 cycles of its request.
@@ -427,8 +429,11 @@ with every engine requesting at once each request is acknowledged within 12
 cycles of the first cycle in which it is seen with ``repair_ready_o`` high.
 
 A request is taken only while its engine's ``eng_rst_ni`` is high. If
-``eng_rst_ni`` is low in any cycle from the request's grant to the cycle
-before its acknowledge, the answer is dropped and no acknowledge is given. A
+``eng_rst_ni`` is low in any cycle from the request's grant to the cycle of
+its acknowledge, the answer is dropped and no acknowledge is given. An answer
+in flight when ``repair_ready_o`` falls is dropped too, and the request is
+answered after the load. A dropped answer still updates HELD and raises
+``PARITY_ERR`` as its store read found the word. A
 request still high after the reset is taken again as a new one, so a short
 engine reset never leaves the engine with the answer to an older request.
 
