@@ -205,7 +205,10 @@ cycle. The store word of each macro is read beside the bus reads, and the
 decision is taken one cycle after both reads and the store read are in. A
 macro is written only when ORIGIN shows a field entry (bits 2:0), PENDING is
 clear, the word is not HELD and has no parity error, and the repair word
-differs. The store's answer to the collector's own write is passed over. An
+differs. A fuse answer already in flight for the word can set HELD after the
+decision, so the write checks HELD again while it waits for its grant and
+turns into a read whose answer is dropped when it finds it set. The store's
+answer to the collector's own write is passed over. An
 engine reset seen in any cycle of an engine's reads, gaps included, cuts the
 rest of that engine.
 
