@@ -131,7 +131,9 @@ def run_suites(args):
         tests, scan_tests = hub_case_split(args.tests)
         if scan_tests:
             runs.append(("jtag", scan_tests))
-    if "top" in args.suites and tests:
+    # an empty list runs every case of the block, except for the hub, whose split hands over
+    # its top-level cases by name
+    if "top" in args.suites and (tests or args.block != "hub"):
         runs.append(("top", [sys.executable, runner, "--sim", "verilator", "--coverage",
                              "--verilator", args.verilator, "--build",
                              os.path.join(args.build, "top"), "--jobs", str(args.jobs),
