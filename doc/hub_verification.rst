@@ -405,8 +405,11 @@ in CI.
 
 Three of the six rows left in the collector and the register file were then
 killed by cases written for them, and each of these rows names its case. The
-hub's 30 rows now stand at 27 killed and three survivors, and the collector's
-and the register file's rows stay out of CI because of them.
+lines of three fuse controller rows (m86, m89 and m98) were later changed by
+the controller's own fixes, so those rows left the table as the table's rule
+allows. The hub's 27 rows now stand at 24 killed and three survivors, and the
+collector's and the register file's rows stay out of CI because of them. A
+later draw adds three rows to bring the hub back to thirty.
 
 .. table::
 

@@ -320,7 +320,7 @@ RTL.
 | line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,068 of 1,076), 98.2% of branches (427 of 435) | `make coverage` |
 | test plan cover points | all | 35 of 41 (see known issues) | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps; no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
-| mutation rows of the hub | each killed or proved equivalent, at most two waived | 30 rows: 27 killed, 3 surviving (see known issues) | `make mutants` |
+| mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
 
 ## Known issues
 
@@ -393,7 +393,8 @@ Logic BIST:
 
 Test-access and repair-data hub:
 
-- Three of the hub's 30 mutation rows survive: the pending command cleared
+- The hub has 27 mutation rows, because the lines of three rows changed
+  before the first CI run and the rows left the table. Three of the 27 survive: the pending command cleared
   only when two done events meet, the collector's store word loaded in every
   waiting cycle, and a load counted active only while READY is clear. Each is
   equal in behaviour within the hub but not within its unit alone, and the
