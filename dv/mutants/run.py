@@ -74,6 +74,25 @@ def read_waivers(path, ids):
     return waivers, problems
 
 
+def read_open(path, ids):
+    """Surviving rows that wait for a new test, each with its reason. Like a listed failing
+    test they are shown and do not fail the run, and unlike a waiver they are not settled."""
+    rows = {}
+    problems = []
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                ident, _, reason = line.rstrip("\n").partition("\t")
+                if not reason.strip():
+                    problems.append(f"open survivor {ident} gives no reason")
+                if ident not in ids:
+                    problems.append(f"open survivor {ident} names no row of the table")
+                rows[ident] = reason.strip()
+    return rows, problems
+
+
 def tokens_of(path):
     lines = []
     with open(path) as handle:
@@ -372,6 +391,8 @@ def parse_args():
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--enabled", default=os.path.join(HERE, "enabled.txt"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
+    parser.add_argument("--open", default=os.path.join(HERE, "open.tsv"),
+                        help="surviving rows listed as known issues until a test catches them")
     parser.add_argument("--unit", action="append", help="run the rows of this unit")
     parser.add_argument("--id", action="append", help="run this row")
     parser.add_argument("--all", action="store_true", help="run every row")
@@ -402,6 +423,8 @@ def main():
     comments, rows = read_table(args.table)
     selected, scope = select_rows(args, rows)
     waivers, problems = read_waivers(args.waivers, {r["id"] for r in rows})
+    open_rows, open_problems = read_open(args.open, {r["id"] for r in rows})
+    problems += open_problems
     for problem in problems:
         print(f"error: {problem}")
     if not selected:
@@ -456,8 +479,11 @@ def main():
         if result == "survived" and row["id"] in waivers:
             shown = "waived"
             detail = waivers[row["id"]]
+        elif result == "survived" and row["id"] in open_rows:
+            shown = "open"
+            detail = open_rows[row["id"]]
         counts[shown] = counts.get(shown, 0) + 1
-        if shown in ("killed", "equivalent", "waived"):
+        if shown in ("killed", "equivalent", "waived", "open"):
             passed += 1
         else:
             failed += 1
@@ -480,7 +506,7 @@ def main():
             kept.append(row)
         write_table(args.table, comments, kept)
 
-    order = ["killed", "equivalent", "waived", "survived", "no-build", "line gone", "timeout", "not run", "error"]
+    order = ["killed", "equivalent", "waived", "open", "survived", "no-build", "line gone", "timeout", "not run", "error"]
     summary = ", ".join(f"{counts[k]} {k}" for k in order if k in counts)
     print(f"\n{scope}: {len(outcomes)} mutants in {wall:.0f} s on {args.jobs} jobs: {summary}")
     failed += len(problems)

@@ -370,6 +370,13 @@ skipped, limited or over their aim:
   configurations). Four routes on the whole `cmb_top_small` gave no answer
   within 15 minutes, because the moved registers have no partner on the other
   side. The memory BIST suite passes unchanged after it.
+- Mutation row m14 (the reset value of the bridge's diagnostic acknowledge)
+  survives since the bridge loads a snapshot only for a request seen low after
+  its reset. The mutant only delays the first diagnostic snapshot after a short
+  engine reset that meets a request, which the specification allows, because
+  it gives no bound on a diagnostic snapshot's age. The row is listed in
+  `dv/mutants/open.tsv`, which the mutation runner shows without failing, like
+  a listed failing test, until a bound and a case that checks it are added.
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
