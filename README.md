@@ -277,7 +277,7 @@ RTL.
 | synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 33 s (25,792 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
-| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,723 of 2,770), 97.0% of branches (931 of 960) | `make coverage` |
+| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,734 of 2,781), 97.0% of branches (945 of 974) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
 | CI run on 8 cores (`.ci/run`), both blocks | aim of half an hour | 24 min 58 s and 28 min 41 s in two runs, all steps passing (second run: test 1,455 s, coverage 1,060 s, formal 1,721 s, mutants 336 s, side by side) | `.ci/run` |
 
@@ -317,7 +317,7 @@ RTL.
 | TDO return through the bypass chain, slow corner | 2 ns of the half TCK period | about 1.06 ns (+936.9 ps) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 19 s | `make pnr` |
 | synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 19 s; `hub_load_full_array` (ready after 1,223 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
-| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,068 of 1,076), 98.2% of branches (427 of 435) | `make coverage` |
+| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,072 of 1,080), 98.2% of branches (429 of 437) | `make coverage` |
 | test plan cover points | all | 35 of 41 (see known issues) | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps; no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
 | mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
