@@ -35,6 +35,11 @@ UNITS = [
     ("hub_link", "dv/tb/tb_hub_link.f", "tb", r"tb_hub_link: PASS", [[], ["HUB_DEFAULT"]], [1, 2]),
 ]
 
+# units that run in the simulator of record only, each with the reason
+VERILATOR_SKIP = {
+    "hub_link": "its Verilator build did not finish within 25 minutes",
+}
+
 FAIL = re.compile(r"\bFAIL(ED)?\b|%Error|\bError\b|[Aa]ssertion failed")
 
 
@@ -163,6 +168,11 @@ def main():
     if args.sim == "sim" and not args.sim_cmd:
         sys.exit("run_units: --sim-cmd is required for the simulator of record")
     units = [u for u in UNITS if not args.units or u[0] in args.units]
+    if args.sim == "verilator":
+        for unit in units:
+            if unit[0] in VERILATOR_SKIP:
+                print(f"SKIP {unit[0]} (verilator): {VERILATOR_SKIP[unit[0]]}", flush=True)
+        units = [u for u in units if u[0] not in VERILATOR_SKIP]
     jobs = [(u, d, s) for u in units for d in u[4] for s in u[5]]
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

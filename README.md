@@ -439,5 +439,6 @@ Test-access and repair-data hub:
 - The access segment's captured address and data have no reset, as in the
   memory BIST, so after TRST a four-state simulation shifts unknown bits into
   the TAPs behind the hub until the first access.
-- The default-configuration build of the link unit testbench takes several
-  minutes in Verilator.
+- The link unit testbench (`tb_hub_link`) runs in the simulator of record
+  only. Its Verilator build did not finish within 25 minutes, so the unit
+  runner skips it there and says so.
