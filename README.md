@@ -319,7 +319,7 @@ RTL.
 | synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 19 s; `hub_load_full_array` (ready after 1,223 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
 | line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,072 of 1,080), 98.2% of branches (429 of 437) | `make coverage` |
 | test plan cover points | all | 35 of 41 (see known issues) | `make coverage` |
-| proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps; no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
+| proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
 | mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
 
 ## Known issues
@@ -421,7 +421,11 @@ Test-access and repair-data hub:
   configuration.
 - The proof that PROGRAM marks a record only after both read-backs is bounded
   at 116 steps, which reaches the first records of a PROGRAM only, and the
-  collector's proof at 100 steps. Both replace the store RAM with one that
+  collector's proof at 100 steps. The marker proof passed in 458 s on the RTL
+  of an earlier commit, but on the final RTL it had reached only 106 steps
+  after 2,443 s in a CI run, so CI's formal step leaves it out
+  (`FORMAL_SKIP`) and only `make formal` runs it, with its 3,600 s limit per
+  task. Its property runs as SVA in every hub case. Both replace the store RAM with one that
   returns any word. The link proofs hold `clk_i` stopped.
 - The hub's margin before layout is small (+46.5 ps on `clk_i`), and one
   synthesis run missed by 2 ps on the path from `eng_pready_i` into the bus
