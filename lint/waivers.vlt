@@ -10,9 +10,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 lint_off -rule UNUSEDPARAM -file "*/cmb_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_pkg.sv"
 
-// the readback of spare defects belongs to the repair flow, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'defect'*"
-
 // only history macros are tested in transparent mode, so the table bits of the held run mask are not read
 lint_off -rule UNUSEDSIGNAL -file "*/cmb_top.sv" -match "*'hold_mask'*"
 
