@@ -14,25 +14,25 @@ Configuration
 
 .. table::
 
-   ================ ======================================= ========= ======= =======
-   field            meaning                                 default   small   mixed
-   ================ ======================================= ========= ======= =======
-   ``num_seg``      segments ``NSEG``, 1 to 8               4         2       4
-   ``num_chains``   scan chains per segment ``NC``, 1 to 64 32        4       40
-   ``l_max``        longest chain of any segment, at most   1024      8       64
+   ================ ======================================= ============= ======= =======
+   field            meaning                                 default       small   mixed
+   ================ ======================================= ============= ======= =======
+   ``num_seg``      segments ``NSEG``, 1 to 8               4             2       4
+   ``num_chains``   scan chains per segment ``NC``, 1 to 64 32            4       40
+   ``l_max``        longest chain of any segment, at most   1024          8       64
                     1024
-   ``seg_len``      longest chain ``L`` of each segment     896, 768, 8, 5    9, 1,
-                                                            1024, 544         23, 64
-   ``prpg_w``       PRPG width, 32                          32        32      32
+   ``seg_len``      longest chain ``L`` of each segment     896, 768,     8, 5    9, 1,
+                                                            1024, 544             23, 64
+   ``prpg_w``       PRPG width, 32                          32            32      32
    ``prpg_poly``    PRPG polynomial                         see below
-   ``misr_w``       MISR width, 32 to 64                    32        32      32
+   ``misr_w``       MISR width, 32 to 64                    32            32      32
    ``misr_poly``    MISR polynomial                         see below
-   ``entries``      ROM entries per segment, 1 to 16        4         2       4
-   ``reset_cycles`` segment reset after a test ``R``, 2 to  16        4       16
+   ``entries``      ROM entries per segment, 1 to 16        4             2       4
+   ``reset_cycles`` segment reset after a test ``R``, 2 to  16            4       16
                     255
-   ``fifo_depth``   dump FIFO entries                       4         4       4
+   ``fifo_depth``   dump FIFO entries                       4             4       4
    ``idcode``       TAP identification                      32'h1CB1_0001
-   ================ ======================================= ========= ======= =======
+   ================ ======================================= ============= ======= =======
 
 ``seg_len`` lists segments 0 upward. The small configuration is the one of
 the proofs and the layout trials. The mixed configuration is used in
@@ -89,48 +89,48 @@ response types ``rom_req_t`` and ``rom_rsp_t`` as parameters.
 
 .. table::
 
-   ==================== === ============ =================================================
-   port                 dir width        description
-   ==================== === ============ =================================================
-   ``clk_i``            in  1            engine clock
-   ``rst_ni``           in  1            engine-domain reset, active low
-   ``tck_i``            in  1            TAP clock
-   ``trst_ni``          in  1            TAP reset, active low
-   ``lbist_post_en_i``  in  1            static strap: run POST after reset
-   ``tms_i``            in  1            test mode select, sampled on rising TCK
-   ``tdi_i``            in  1            test data in, sampled on rising TCK
-   ``tdo_o``            out 1            test data out, changes on falling TCK
-   ``tdo_oe_o``         out 1            high in Shift-IR and Shift-DR
-   ``psel_i``           in  1            APB4
+   ==================== === ============= =================================================
+   port                 dir width         description
+   ==================== === ============= =================================================
+   ``clk_i``            in  1             engine clock
+   ``rst_ni``           in  1             engine-domain reset, active low
+   ``tck_i``            in  1             TAP clock
+   ``trst_ni``          in  1             TAP reset, active low
+   ``lbist_post_en_i``  in  1             static strap: run POST after reset
+   ``tms_i``            in  1             test mode select, sampled on rising TCK
+   ``tdi_i``            in  1             test data in, sampled on rising TCK
+   ``tdo_o``            out 1             test data out, changes on falling TCK
+   ``tdo_oe_o``         out 1             high in Shift-IR and Shift-DR
+   ``psel_i``           in  1             APB4
    ``penable_i``        in  1
    ``pwrite_i``         in  1
-   ``paddr_i``          in  12           byte address, bits 1:0 ignored
+   ``paddr_i``          in  12            byte address, bits 1:0 ignored
    ``pwdata_i``         in  32
-   ``pstrb_i``          in  4            a write with a strobe other than 4'hF is refused
-   ``pprot_i``          in  3            ignored
-   ``prdata_o``         out 32           zero for writes and refused reads
+   ``pstrb_i``          in  4             a write with a strobe other than 4'hF is refused
+   ``pprot_i``          in  3             ignored
+   ``prdata_o``         out 32            zero for writes and refused reads
    ``pready_o``         out 1
-   ``pslverr_o``        out 1            valid with ``pready_o``
+   ``pslverr_o``        out 1             valid with ``pready_o``
    ``rom_req_o``        out ``rom_req_t`` valid and word address
    ``rom_rsp_i``        in  ``rom_rsp_t`` valid, error and data word
-   ``qsc_req_o``        out 1            quiesce request
-   ``qsc_ack_i``        in  1            quiesce acknowledge
-   ``seg_live_i``       in  ``NSEG``     segment holds a continued job's state
-   ``seg_test_o``       out ``NSEG``     segment clock gates take ``seg_clk_en_o``
-   ``seg_clk_en_o``     out ``NSEG``     one segment clock pulse per cycle high
-   ``seg_se_o``         out ``NSEG``     scan enable
-   ``seg_xb_o``         out ``NSEG``     X-bounding of the segment's inputs
-   ``seg_iso_o``        out ``NSEG``     clamp of the segment's outputs
-   ``seg_rst_no``       out ``NSEG``     segment reset, active low
-   ``scan_in_o``        out ``NC``       scan-in bit of each chain, shared by all
-                                         segments
-   ``scan_out_i``       in  ``NSEG*NC``  scan-out bit of each chain of each segment,
-                                         packed ``[NSEG-1:0][NC-1:0]``
-   ``logic_ready_o``    out 1            POST is over, the engine may take jobs
-   ``lbist_err_o``      out 1            sticky machine-check-class error
-   ``eng_fence_o``      out 1            sticky engine fence
-   ``irq_o``            out 1            ``EVENT & IRQ_EN`` is non-zero
-   ==================== === ============ =================================================
+   ``qsc_req_o``        out 1             quiesce request
+   ``qsc_ack_i``        in  1             quiesce acknowledge
+   ``seg_live_i``       in  ``NSEG``      segment holds a continued job's state
+   ``seg_test_o``       out ``NSEG``      segment clock gates take ``seg_clk_en_o``
+   ``seg_clk_en_o``     out ``NSEG``      one segment clock pulse per cycle high
+   ``seg_se_o``         out ``NSEG``      scan enable
+   ``seg_xb_o``         out ``NSEG``      X-bounding of the segment's inputs
+   ``seg_iso_o``        out ``NSEG``      clamp of the segment's outputs
+   ``seg_rst_no``       out ``NSEG``      segment reset, active low
+   ``scan_in_o``        out ``NC``        scan-in bit of each chain, shared by all
+                                          segments
+   ``scan_out_i``       in  ``NSEG*NC``   scan-out bit of each chain of each segment,
+                                          packed ``[NSEG-1:0][NC-1:0]``
+   ``logic_ready_o``    out 1             POST is over, the engine may take jobs
+   ``lbist_err_o``      out 1             sticky machine-check-class error
+   ``eng_fence_o``      out 1             sticky engine fence
+   ``irq_o``            out 1             ``EVENT & IRQ_EN`` is non-zero
+   ==================== === ============= =================================================
 
 Every output but ``tdo_o`` and ``tdo_oe_o`` is driven by a ``clk_i`` flop.
 ``pready_o``, ``pslverr_o`` and ``prdata_o`` follow the APB4 protocol with
