@@ -372,6 +372,8 @@ refused:
   or a write to ``PROG0`` to ``PROG15`` before the fuse load and POST are done;
 * a write to ``MASK`` with more than ``max_active`` (8) bits set;
 * a write to ``BUDGET`` of 0 or more than ``max_active``;
+* a write to ``TT_LO`` above ``TT_HI``, or to ``TT_HI`` below ``TT_LO`` or not
+  below the depth of the history macros;
 * a write to ``REPAIR0`` to ``REPAIR23`` while ``WAIT_RELEASE`` is clear,
   while a software run is active or waiting, while a repair is being carried
   out, or with an entry that the fuse load would drop.
