@@ -524,13 +524,14 @@ window, then drops the request, and the job scheduler drops the
 acknowledge. A new request is raised only after the acknowledge has been
 seen low.
 
-A request is never withdrawn before its acknowledge. When ``QSC_TIMEOUT``
-cycles have passed since the request rose without an acknowledge, the
-``QSC_TIMEOUT`` event is set, the request and its resource fields are held
-until the acknowledge rises, the grant is then released unused (the request
-falls without any test), and the block waits for the acknowledge to fall. An
-acknowledge seen high in the cycle the time-out expires is a grant. An
-acknowledge can therefore never be taken as the grant of a later request.
+A request is never withdrawn before its acknowledge. With the request first
+high in cycle ``r``, an acknowledge first seen high by cycle
+``r + QSC_TIMEOUT`` is a grant. Otherwise the time-out expires at the end of
+that cycle. The ``QSC_TIMEOUT`` event is then set, the request and its
+resource fields are held until the acknowledge rises, the grant is released
+unused (the request falls without any test), and the block waits for the
+acknowledge to fall. An acknowledge can therefore never be taken as the grant
+of a later request.
 ``QSC_TIMEOUT`` of zero disables the time-out.
 
 An ``rst_ni`` reset can withdraw a request whose acknowledge is on its way.

@@ -381,13 +381,13 @@ rises only after the acknowledge has been seen low. ``seg_live_i`` is sampled
 in the cycle in which ``qsc_ack_i`` is first seen high (the edge at which it
 is first sampled high).
 
-A request is never withdrawn before its acknowledge. When ``QSC_TIMEOUT``
-cycles have passed since the request rose without an acknowledge,
-``EVENT.QSC_TIMEOUT`` is set and the time-out counted, a slice ends as
-DEFERRED at once, and the request stays high until the
-acknowledge rises. That grant is released unused: the request falls in the
-next cycle. An acknowledge seen high in the cycle the time-out expires is a
-grant. ``QSC_TIMEOUT`` of zero disables the time-out. After an ``rst_ni``
+A request is never withdrawn before its acknowledge. With the request first
+high in cycle ``r``, an acknowledge first seen high by cycle
+``r + QSC_TIMEOUT`` is a grant. Otherwise the time-out expires at the end of
+that cycle. ``EVENT.QSC_TIMEOUT`` is then set and the time-out counted, a
+slice ends as DEFERRED at once, and the request stays high until the
+acknowledge rises. That grant is released unused, and the request falls in
+the next cycle. ``QSC_TIMEOUT`` of zero disables the time-out. After an ``rst_ni``
 reset the first request rises only when the acknowledge has been low for
 ``QSC_TIMEOUT`` cycles in a row (at least one).
 
