@@ -307,8 +307,9 @@ event is lost.
    0x0BC    ``PROG15``     RW     March element 15
    0x100    ``FAIL_CNT0``  RO     [7:0] saturating fail count of collar 0
    ...      ...            ...    one word per macro, to 0x15C
-   0x180    ``REPAIR0``    RO/RW  repair state of macro 0, fuse word layout,
-                                  writable while ``WAIT_RELEASE`` is set
+   0x180    ``REPAIR0``    RO/RW  repair state of macro 0, fuse word layout with
+                                  the fields of invalid entries zero, writable
+                                  while ``WAIT_RELEASE`` is set
    ...      ...            ...    one word per macro, to 0x1DC
    ======== ============== ====== ==================================================
 
