@@ -984,7 +984,8 @@ writes RELEASE.
    offset   name              access content
    ======== ================= ====== =================================================
    0x380    ``FENCE``         RO     [7:0] fenced streams
-   0x384    ``FENCE_SET``     W1     [7:0] fence streams (no ``job_retry_o``)
+   0x384    ``FENCE_SET``     W1     [7:0] fence streams (no ``job_retry_o``,
+                                     ``mce_o``, ``EVENT.FENCE`` or table fence)
    0x388    ``FENCE_CLR``     W1     [7:0] unfence streams
    0x38C    ``MCE``           W1C    [0] machine-check error
    0x3A0    ``QSC_TIMEOUT``   RW     [15:0] cycles before a request is given up,
