@@ -741,13 +741,14 @@ move to the other spare row. A new or moved entry costs one spare, and so
 does a new column entry.
 
 The allocator tries the existing column state first (a new column entry
-only when none is valid), then each column with a residual fail in
-ascending order as a new column entry, and then, also in ascending order,
-the bad column of each spare row that is bad in exactly one column (its
-recorded defects and the fails just seen in it), because that column as the
-column entry makes the spare row usable. For each it covers what is left by
-rows and keeps the solution with the fewest new spares, the earlier one on a
-tie. The verdict is clean (no fail), repairable (the proposed state covers
+only when none is valid), then each column with a residual fail
+(must-repair columns included) in ascending order as a new column entry, and
+then, also in ascending order, the bad column of each spare row that is bad
+in exactly one column (its recorded defects and the fails just seen in it),
+because that column as the column entry makes the spare row usable. For each
+it covers what is left by rows. New row entries take the free spare rows in
+index order, the lower row first. The allocator keeps the solution with the
+fewest new spares, the earlier one on a tie. The verdict is clean (no fail), repairable (the proposed state covers
 every fail) or unrepairable (no state covers them, or the store overflowed).
 The analyzer never proposes a state that leaves a recorded fail uncovered.
 The proposal is the whole repair state in the fuse word layout, with the
