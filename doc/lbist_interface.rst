@@ -389,7 +389,8 @@ slice ends as DEFERRED at once, and the request stays high until the
 acknowledge rises. That grant is released unused, and the request falls in
 the next cycle. ``QSC_TIMEOUT`` of zero disables the time-out. After an ``rst_ni``
 reset the first request rises only when the acknowledge has been low for
-``QSC_TIMEOUT`` cycles in a row (at least one).
+``QSC_TIMEOUT`` cycles in a row (at least one). A write of ``QSC_TIMEOUT``
+takes effect from the next cycle, also for a wait under way.
 
 The request falls in the cycle after the run's decision: after its test's
 ``seg_iso_o`` has fallen and, for a dump run, the FIFO is empty, after the
