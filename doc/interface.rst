@@ -261,7 +261,9 @@ Register map
 The register file answers on APB and through the TAP bridge. Offsets are byte
 addresses. Reserved bits read zero and ignore writes. ``RW`` bits read back
 what was written. ``W1`` bits act when written with one and read zero.
-``W1C`` bits clear when written with one.
+``W1C`` bits clear when written with one. A read/write register or field
+whose reset value is not given resets to zero, and ``BUDGET`` is loaded from
+``post_budget_i`` as the POST section describes.
 An APB write acts at the end of the first cycle of its access phase, one
 cycle before ``pready_o`` rises. A write of ``FENCE_SET``, ``FENCE_CLR`` or
 ``MCE`` acts one cycle later, at the end of the cycle in which ``pready_o``
