@@ -459,8 +459,8 @@ run counts its fails in that order (``RUN_FAILS``, saturating at 65535).
 
 In run-to-completion mode every op is issued and the capture holds the first
 fail. In stop-on-fail mode the run stops issuing at the ``k+1``-th fail, where
-``k`` is ``SKIP``. That fail is captured, ``RUN_FAILS`` reads ``k+1`` and
-``RUN_STOPPED`` is set. Ops issued after the stopping op may still reach the
+``k`` is ``SKIP``. That fail is captured, ``RUN_FAILS`` reads ``k+1`` (65535
+when ``k`` is 65535) and ``RUN_STOPPED`` is set. Ops issued after the stopping op may still reach the
 macros, so their contents after a stop are unspecified, and the fail counts
 and flags of the collars may include compares of those ops. If a stop-on-fail
 run has ``k`` or fewer fails it completes, ``RUN_STOPPED`` is clear and the
