@@ -557,8 +557,9 @@ first makes the run that the window was requested for, a software run, or
 March C- over the window's macros for a slice or table test. It then carries
 out every pending repair of a window macro, as the repair section
 describes, and drops the request. A macro of the window is held from the
-transparent tester from the grant to the drop, and the tester leaves it at
-its next word boundary before any run on it is launched.
+transparent tester from the cycle after the acknowledge is first seen high to
+the drop. The tester's stop is requested in that cycle, and no word starts on
+the macro after it.
 
 The sources are sampled in the cycle the handshake becomes free, so a START
 written in that cycle waits for the next window. A slice of the tables also
