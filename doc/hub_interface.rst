@@ -82,10 +82,12 @@ Host TAP and link ports
 Port ``e`` is the memory BIST TAP of engine ``e``, port ``neng + e`` the logic
 BIST TAP of engine ``e`` and port ``2*neng + c`` the host TAP of child hub
 ``c``. TCK is distributed to every TAP by the integrator. The scan path
-through the hub is timed with a clock-to-TDO of at most 4 ns for every TAP on
-a port (20% of the 50 MHz period), which leaves the hub's bypass chain 2 ns
-of the half period. A child hub's own chain takes part of that budget, so the
-TAPs behind it must return TDO sooner by the same amount.
+through the hub is timed for every TAP on a port to return TDO at
+``port_tdo_i`` within 4 ns of the falling edge of TCK at 50 MHz, as the
+memory BIST and logic BIST TAPs do. The next TAP keeps 4 ns of the 10 ns half
+period for its TDI, which leaves the hub's bypass chain 2 ns. A child hub's
+own chain takes part of that budget, so the TAPs behind it must return TDO
+sooner by the same amount.
 
 APB slave
 ~~~~~~~~~

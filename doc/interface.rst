@@ -105,6 +105,10 @@ TAP
    ``tdo_oe_o`` out 1     high in Shift-IR and Shift-DR
    ============ === ===== =============================================
 
+``tdo_o`` is valid 30% of the TCK period before the rising edge that samples
+it, which at 50 MHz is within 4 ns of the falling edge that launches it. That
+is the return time the hub allows every TAP on its ports.
+
 APB4 slave
 ~~~~~~~~~~
 
