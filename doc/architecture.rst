@@ -243,67 +243,30 @@ Timing
 The whole block is synthesized against the ASAP7 slow-corner RVT libraries
 at 480 MHz (``make synth``). Synthesis and layout read one SDC
 (``syn/cmb.sdc``). Its port delays refer to a virtual copy of the engine
-clock, start from the figures of the flow's macros and leave the collar 30%
-of the cycle for its functional path, as the next subsection derives. Before
-layout the design holds 153,177 cells and 37,690 registers, and every path
-meets the clock with the wires of the synthesis report, which leaves high
-fan-out nets unbuffered. The worst setup slack is +134.3 ps on ``clk_i``,
-+146.6 ps on the port-to-port paths and +5.7 ns on ``tck_i``. The estimate
-of the layout that synthesis builds for (wires, clock tree and port buffers)
-meets the clock with no time to spare, because spare time is traded for
-area.
+clock, so the block's clock tree latency is not handed to its input paths as
+extra time. They start from the figures of the flow's macros and leave the
+collar 30% of the cycle for its functional path, as the next subsection
+derives. The APB, fuse box, job scheduler and error ports get half the cycle
+on each side.
 
-.. table::
-
-   ==================== ===================================================== ========== ==========
-   unit                 worst path ending in the unit                         ending in  starting in
-                                                                              (ps)       (ps)
-   ==================== ===================================================== ========== ==========
-   access and registers ``u_regs.apb_req_q`` to the compare mask (write       134.3      134.3
-                        rules of a run register write)
-   collars              ``eng_hist_we_i`` to the word register of the         311.1      147.6
-                        transparent word engine
-   scheduler            repair flow state to the run request of the March     355.3      453.7
-                        engine
-   analyzer             ``u_bira.mask_q`` to the lane binding                 409.0      399.4
-   repair manager       ``u_repair.u_flow.macro_q`` to the pending repairs    413.7      355.3
-   transparent tester   ``u_transparent.hi_q`` to the pass counts             519.6      519.6
-   March engine         element register to the row counter                   694.0      455.0
-   fault response       result pulse of the repair manager to ``mce_o``       1606.3     709.0
-   ==================== ===================================================== ========== ==========
+TCK runs at up to 50 MHz. TMS and TDI are due 20% of the TCK period after
+the falling edge that launches them upstream, and ``tdo_o`` has the return
+budget that the interface specification gives (Ports, TAP). The paths between
+TCK and ``clk_i`` are held to one ``clk_i`` period, without the latency of
+either clock tree, and have no hold check, because the clocks have no phase
+relation. Every word that crosses is taken at least two edges of the
+capturing clock after its request or acknowledge has passed the first flop of
+its synchronizer, so the bound leaves the word at least one ``clk_i`` period
+to settle before it is taken.
 
 The collar delay of a functional path is its arrival at the output port
-less its input delay, and the collar is given 625 ps. The history write
-enable selects every bit of the macro's write data, so in the synthesis
-report it drives over a hundred loads without a buffer. The engine's
-read-data budget leaves a register in a collar 993 ps to reach
-``eng_*_rdata_o``. The spare-row select of a table collar (``use_spare_q``)
-drives over sixty loads there without a buffer and has 147.6 ps of slack, the
-least of any path that starts in a collar.
+less its input delay, and the collar is given 625 ps. The engine's read-data
+budget leaves a register in a collar 993 ps to reach ``eng_*_rdata_o``. The
+largest fan-outs on these paths are the history write enable, which selects
+every bit of the macro's write data, and the spare-row select of a table
+collar (``use_spare_q``).
 
-.. table::
-
-   ================================== ============ ========
-   functional path                    collar delay slack
-   ================================== ============ ========
-   history read enable                287.6 ps     337.3 ps
-   history write enable               478.3 ps     146.6 ps
-   history read and write address     40.4 ps      584.5 ps
-   history write data                 102.7 ps     522.2 ps
-   history read data                  210.5 ps     414.4 ps
-   hash-head select                   136.8 ps     488.1 ps
-   hash-head write enable             138.1 ps     486.8 ps
-   hash-head address                  40.4 ps      584.5 ps
-   hash-head write data               130.9 ps     494.0 ps
-   hash-head read data                190.4 ps     434.5 ps
-   Huffman select                     143.4 ps     481.5 ps
-   Huffman write enable               144.7 ps     480.2 ps
-   Huffman address                    38.7 ps      586.2 ps
-   Huffman write data                 109.0 ps     515.9 ps
-   Huffman read data                  183.5 ps     441.4 ps
-   ================================== ============ ========
-
-Several paths were pipelined or restructured after synthesis runs. The APB
+Several paths are registered or restructured to meet the clock. The APB
 request is registered in the setup phase and decoded there into block and
 word selects, so the read mux is an AND-OR of registered selects (a
 transfer whose setup phase falls in reset is taken in its first access cycle
@@ -314,6 +277,12 @@ write is registered, as the collar section describes. The engine's write
 enable selects between two words that are already column-shifted, so it
 meets one mux level on its way to the macro. The ECC unit picks its next
 target by isolating the lowest set bit instead of walking the macros.
+
+The measured figures (worst slack per clock, cells and registers, the
+collar's functional paths before and after layout, the layout at both
+corners and the equivalence proofs) are given in the Measured results
+section of the README, each with the make target that measures it
+(``make synth``, ``make pnr`` or ``make netlist``).
 
 Macros in the reference flow
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -374,24 +343,9 @@ layout. Both are synthesized against the slow-corner libraries and laid out
 by the stock flow for ASAP7 with the slow (``WC``) and fast (``BC``) corners.
 Before placement only data pins are timed, because the reset nets are not
 buffered until then, and recovery and removal are timed from the clock tree
-on. ``syn/layout_report.py`` reads the flow's reports and fails on an
-unrouted net, a router DRC violation, a negative setup or hold slack at
-either corner, a port without both a minimum and a maximum delay, or a
-report or line it cannot read.
-
-.. table::
-
-   =================== ====== ========= ======== ============ ======== === ====== ==============
-   design              corner setup WNS hold WNS port to port unrouted DRC cells  area
-                                                 setup WNS                        (um\ :sup:`2`)
-   =================== ====== ========= ======== ============ ======== === ====== ==============
-   ``cmb_top_small``   WC     385.0 ps  46.8 ps  385.0 ps     0        0   29,503 4,187.7
-   ``cmb_top_small``   BC     509.7 ps  18.1 ps  509.7 ps     0        0   29,503 4,187.7
-   ``cmb_collar_hist`` WC     294.9 ps  29.4 ps  315.9 ps     0        0   6,387  852.2
-   ``cmb_collar_hist`` BC     475.3 ps  21.0 ps  475.3 ps     0        0   6,387  852.2
-   =================== ====== ========= ======== ============ ======== === ====== ==============
-
-The figures are those of ``make pnr``. Cells and area count the taps and
-leave out the fillers. A port-to-port path is given the collar's 625 ps,
-so at the slow corner the worst functional path of the collar takes 309 ps
-and that of ``cmb_top_small`` 240 ps.
+on. A port-to-port path is given the collar's 625 ps.
+``syn/layout_report.py`` reads the flow's reports and fails on an unrouted
+net, a router DRC violation, a negative setup or hold slack at either corner,
+a port without both a minimum and a maximum delay, or a report or line it
+cannot read. Its cell and area counts include the taps and leave out the
+fillers.
