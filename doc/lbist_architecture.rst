@@ -134,29 +134,23 @@ TCK half's copy nor leave that half waiting.
 Timing and layout
 -----------------
 
-Every output to the segments, ``scan_in_o`` included, comes straight from a
-flop, and the scan-out bits go through the segment select straight into the
-scan-out register, so the engine keeps most of the cycle for its own scan
-trees and clock gates (the budgets and their reasons are in the block SDC).
-The worst path before layout runs from the run control's state to the
-register file's segment records. The quiesce acknowledge reaches the run
-result in its own cycle, because a time-out is decided in its expiring
-cycle, so the register file takes that result only for its run status, and
-the records and error outputs follow the run control's registered result.
+The block is synthesized and laid out with the memory BIST's SDC, and its TAP
+ports and the crossings between TCK and ``clk_i`` are constrained as the
+memory BIST's are (Architecture, Timing). Every output to the segments,
+``scan_in_o`` included, comes straight from a flop, and the scan-out bits go
+through the segment select straight into the scan-out register, so the engine
+keeps most of the cycle for its own scan trees and clock gates. The SDC gives
+the engine 70% of the cycle after the segment outputs, for the buffer trees to
+every chain head and scan cell and for the clock gates, and 60% before the
+scan-out inputs, for the gated clock of the last cell and the way across the
+segment. The APB, ROM, quiesce and error ports get half the cycle on each
+side, as in the memory BIST.
 
-.. table::
+The quiesce acknowledge reaches the run result in its own cycle, because a
+time-out is decided in its expiring cycle. The register file therefore takes
+that result only for its run status, and the records and error outputs follow
+the run control's registered result.
 
-   ====================================== ==================================== ===============
-   figure                                 value                                make target
-   ====================================== ==================================== ===============
-   cells, registers after synthesis       7,715 cells, 1,913 registers         ``make synth``
-   worst setup slack, slow corner, before +175.2 ps on ``clk_i``               ``make synth``
-   layout
-   layout, slow corner                    setup +373.0 ps, hold +44.0 ps       ``make pnr``
-   layout, fast corner                    setup +490.4 ps, hold +28.0 ps       ``make pnr``
-   layout size                            9,007 cells with taps, 1,313.2 um2   ``make pnr``
-   ====================================== ==================================== ===============
-
-The layout has no unrouted net and no router DRC violation, and the routed
-netlist is proved equal to the RTL. The worst path after layout runs from
-the isolation register of segment 3 to its port, inside the port's budget.
+The measured figures of synthesis, layout and the routed-netlist proof are
+given in the Measured results section of the README, each with the make
+target that measures it.
