@@ -311,3 +311,21 @@ bus request for both outcomes of the current one, to shorten the paths from
 the engine resets and the engine's ready. The header CRC is computed in its
 own state of the fuse controller, and the load's record checks have a
 pipeline stage of their own before the store write.
+
+The hub is synthesized and laid out with the memory BIST's SDC. The engine
+bus and the engine fuse ports meet the memory BIST's APB slave and fuse port,
+so each side keeps half the cycle, and the fuse array has the budget of the
+memory BIST's fuse box. TMS, TDI and the crossings between TCK and ``clk_i``
+are constrained as in the memory BIST (Architecture, Timing). The TDO return
+path has no flop, so each leg, from the falling edge of TCK that launches it
+through the bypass multiplexers to the rising edge that samples it, is timed
+as a half-period path from ``port_tdo_i`` or the hub's own TDO flop, with the
+budgets of the interface (Host TAP and link ports). The hub's ``tdo_o`` ends
+that path and is due 20% of the TCK period before the rising edge, the time
+the next TAP keeps. The link outputs get the same output budget, because the
+TAPs behind the ports sample them as the host samples ``tdo_o``. Power good
+is asynchronous, and no path from it is timed.
+
+The measured figures of synthesis, layout, the TDO return path and the
+routed-netlist proof are given in the Measured results section of the README,
+each with the make target that measures it.
