@@ -13,7 +13,28 @@ create_clock -name clk_v -period $clk_period
 set has_tap [llength [get_ports -quiet tck_i]]
 if {$has_tap} {
   create_clock -name tck_i -period $tck_period [get_ports tck_i]
-  set_clock_groups -asynchronous -group [get_clocks {clk_i clk_v}] -group [get_clocks tck_i]
+}
+
+# crossings between TCK and the engine clock
+# The clocks have no phase relation, so every path between them is held to one
+# clk_i period of data path alone, without the latency of either clock tree,
+# and hold is not checked. A word that crosses with a handshake (bridge request
+# fields, held status and diagnostic words, snapshots) is taken two edges of
+# its capturing clock after the first synchronizer flop takes its request or
+# acknowledge. With the request under the same bound, the word then settles
+# with at least one clk_i period to spare.
+if {$has_tap} {
+  set crossing_max $clk_period
+  set engine_clocks [get_clocks {clk_i clk_v}]
+
+  # request fields and requests settle within one engine cycle
+  set_max_delay -ignore_clock_latency -from [get_clocks tck_i] -to $engine_clocks $crossing_max
+  # held words and acknowledges settle within one engine cycle
+  set_max_delay -ignore_clock_latency -from $engine_clocks -to [get_clocks tck_i] $crossing_max
+  # asynchronous clocks have no hold relation
+  set_false_path -hold -from [get_clocks tck_i] -to $engine_clocks
+  # asynchronous clocks have no hold relation
+  set_false_path -hold -from $engine_clocks -to [get_clocks tck_i]
 }
 
 # delays on the virtual clock, for the ports of a group that the design has

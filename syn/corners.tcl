@@ -12,6 +12,39 @@ foreach corner $::env(CORNERS) {
     [worst_slack -max -corner $corner] [worst_slack -min -corner $corner] $ports]
 }
 
+# crossings between TCK and the engine clock, under their maximum delay
+if {[llength [get_clocks -quiet tck_i]] == 0} {
+  puts $report "crossing none"
+} else {
+  set engine [get_clocks {clk_i clk_v}]
+  set crossings [list tck_to_clk [get_clocks tck_i] $engine clk_to_tck $engine [get_clocks tck_i]]
+  set details $::env(REPORTS_DIR)/6_crossings.rpt
+  file delete -force $details
+  foreach corner $::env(CORNERS) {
+    foreach {name from to} $crossings {
+      set paths [find_timing_paths -from $from -to $to -corner $corner -path_delay max \
+        -group_path_count 100000 -endpoint_path_count 1]
+      set worst none
+      set worst_path {}
+      foreach path $paths {
+        set slack [get_property $path slack]
+        if {$worst eq "none" || $slack < $worst} {
+          set worst $slack
+          set worst_path $path
+        }
+      }
+      if {$worst eq "none"} {
+        puts $report [format "crossing %s %s slack none endpoints 0" $corner $name]
+        continue
+      }
+      puts $report [format "crossing %s %s slack %.1f endpoints %d from %s to %s" $corner $name \
+        $worst [llength $paths] [get_full_name [get_property $worst_path startpoint]] \
+        [get_full_name [get_property $worst_path endpoint]]]
+      report_checks -from $from -to $to -corner $corner -path_delay max >> $details
+    }
+  }
+}
+
 # signal nets with two pins or more and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

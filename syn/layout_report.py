@@ -6,9 +6,13 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CROSSINGS = ("tck_to_clk", "clk_to_tck")
 
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+|none)$")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)$")
+CROSSING_LINE = re.compile(
+    r"crossing (\w+) (\w+) slack (-?\d+\.\d+|none) endpoints (\d+)(?: from (\S+) to (\S+))?$"
+)
 PORT_LINE = re.compile(r"\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
 DELAY_LINE = re.compile(
     r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\]"
@@ -29,19 +33,57 @@ def read(path):
 
 
 def corner_figures(path):
-    figures = {}
+    figures = {"crossings": {}}
     for line in read(path):
         if match := CORNER_LINE.match(line):
             ports = None if match[4] == "none" else float(match[4])
             figures[match[1]] = (float(match[2]), float(match[3]), ports)
         elif match := UNROUTED_LINE.match(line):
             figures["unrouted nets"] = int(match[1])
+        elif line == "crossing none":
+            figures["no crossings"] = True
+        elif match := CROSSING_LINE.match(line):
+            slack = None if match[3] == "none" else float(match[3])
+            figures["crossings"][(match[1], match[2])] = (slack, int(match[4]), match[5], match[6])
         else:
             raise ReportError(f"{path}: cannot parse '{line}'")
     for key in (*CORNERS, "unrouted nets"):
         if key not in figures:
             raise ReportError(f"{path}: no '{key}' line")
     return figures
+
+
+# every path between TCK and the engine clock, at both corners, under its bound
+def crossing_failures(design, figures, has_tap):
+    crossings = figures["crossings"]
+    if not has_tap:
+        if crossings or "no crossings" not in figures:
+            return [f"{design}: crossing lines do not match a design without TCK"]
+        return []
+    if "no crossings" in figures:
+        return [f"{design}: has tck_i, but the report found no TCK clock"]
+    failures = []
+    for corner in CORNERS:
+        for name in CROSSINGS:
+            if (corner, name) not in crossings:
+                failures.append(f"{design}: no crossing line for {name} at {corner}")
+                continue
+            slack, endpoints, start, end = crossings[(corner, name)]
+            if slack is None or endpoints == 0:
+                failures.append(f"{design}: no timed crossing path for {name} at {corner}")
+            elif slack < 0:
+                failures.append(f"{design}: {name} at {corner} misses by {-slack} ps ({start} to {end})")
+    return failures
+
+
+def worst_crossing(figures, corner):
+    slacks = [
+        figures["crossings"][(corner, name)][0]
+        for name in CROSSINGS
+        if (corner, name) in figures["crossings"]
+    ]
+    slacks = [slack for slack in slacks if slack is not None]
+    return min(slacks) if slacks else None
 
 
 def metrics(path, keys):
@@ -145,6 +187,7 @@ def main():
             failures.append(str(error))
             continue
 
+        failures += crossing_failures(design, figures, "tck_i" in ports)
         if missing:
             failures.append(f"{design}: no minimum and maximum delay on {', '.join(missing[:8])}")
         if recovery_off:
@@ -157,15 +200,18 @@ def main():
             setup, hold, ports = figures[corner]
             if setup < 0 or hold < 0:
                 failures.append(f"{design}: {corner} setup {setup} ps, hold {hold} ps")
+            crossing = worst_crossing(figures, corner)
             rows.append(
-                (design, corner, setup, hold, ports, figures["unrouted nets"], drc, cells, area)
+                (design, corner, setup, hold, ports, crossing, figures["unrouted nets"], drc, cells,
+                 area)
             )
 
     print(f"{'design':<18}{'corner':<8}{'setup WNS':>11}{'hold WNS':>10}{'port paths':>12}"
-          f"{'unrouted':>10}{'DRC':>6}{'cells':>8}{'area um2':>10}")
-    for design, corner, setup, hold, ports, unrouted, drc, cells, area in rows:
+          f"{'crossings':>12}{'unrouted':>10}{'DRC':>6}{'cells':>8}{'area um2':>10}")
+    for design, corner, setup, hold, ports, crossing, unrouted, drc, cells, area in rows:
         ports = "none" if ports is None else f"{ports:.1f} ps"
-        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>12}"
+        crossing = "none" if crossing is None else f"{crossing:.1f} ps"
+        print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>12}{crossing:>12}"
               f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
     for failure in failures:
         print(f"FAIL {failure}")
