@@ -11,6 +11,7 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 create_clock -name clk_v -period $clk_period
 
 set has_tap [llength [get_ports -quiet tck_i]]
+set has_hub [llength [get_ports -quiet port_tdo_i*]]
 if {$has_tap} {
   create_clock -name tck_i -period $tck_period [get_ports tck_i]
 }
@@ -155,18 +156,32 @@ set_port_budget input [get_ports -quiet scan_out_i*] $scan_in_max $scan_in_min
 # TAP ports
 # TMS and TDI come from the upstream TDO, which changes on the falling edge of TCK.
 # TDO changes on the falling edge here and is taken on the rising edge downstream.
+# The TDO of a memory BIST or logic BIST TAP is due 30% of the period before
+# that rising edge, 4 ns after the falling edge at 50 MHz, which is the time
+# that the hub's return path allows at port_tdo_i. The hub's own tdo_o ends its
+# return path and keeps the 20% that the next TAP is given. TDO changes no
+# earlier than its launch, half a period after the rising edge that samples
+# it, so its minimum delay is 0.
 if {$has_tap} {
   set tap_in_max [expr {0.20 * $tck_period}]
   set tap_in_min [expr {0.02 * $tck_period}]
   set tap_out_max [expr {0.20 * $tck_period}]
   set tap_out_min 0
+  if {$has_hub} {
+    set tdo_out_max $tap_out_max
+  } else {
+    set tdo_out_max [expr {0.30 * $tck_period}]
+  }
+  set tdo_out_min 0
 
   set_input_delay -max $tap_in_max -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
   set_input_delay -min $tap_in_min -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
   set_input_delay -max $tap_in_max -clock tck_i [get_ports trst_ni]
   set_input_delay -min $tap_in_min -clock tck_i [get_ports trst_ni]
-  set_output_delay -max $tap_out_max -clock tck_i [get_ports {tdo_o tdo_oe_o}]
-  set_output_delay -min $tap_out_min -clock tck_i [get_ports {tdo_o tdo_oe_o}]
+  set_output_delay -max $tdo_out_max -clock tck_i [get_ports tdo_o]
+  set_output_delay -min $tdo_out_min -clock tck_i [get_ports tdo_o]
+  set_output_delay -max $tap_out_max -clock tck_i [get_ports tdo_oe_o]
+  set_output_delay -min $tap_out_min -clock tck_i [get_ports tdo_oe_o]
 }
 
 # hub engine bus, engine fuse ports and fuse array
@@ -208,7 +223,7 @@ set_port_budget input [get_ports -quiet eng_rst_ni*] $engine_reset_max $system_i
 # so the multiplexer chain gets 2 ns. A child hub's TDO passes its own chain
 # as well, so the ports behind it must return TDO that much earlier.
 set hub_tdo_ports [get_ports -quiet port_tdo_i*]
-if {[llength $hub_tdo_ports]} {
+if {$has_hub} {
   set port_tdo_max [expr {0.20 * $tck_period}]
   set port_tdo_min [expr {0.02 * $tck_period}]
   set link_outputs [get_ports {port_tms_o* port_tdi_o* port_trst_no*}]
