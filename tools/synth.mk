@@ -5,6 +5,7 @@ TOP       ?= cmb_top
 TOPS      ?= cmb_top cmb_lbist_top cmb_hub_top
 SDC       ?= syn/cmb.sdc
 NUM_CORES ?= 4
+PYTHON    ?= python3
 LIB_DIR   ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SLOW_LIBS  = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
              $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -28,8 +29,10 @@ synth: $(addprefix synth-,$(TOPS))
 $(addprefix synth-,$(TOPS)): synth-%:
 	@test -n "$(FLOW_HOME)" || (echo "synth: FLOW_HOME is not set, the ASAP7 libraries cannot be found"; exit 1)
 	mkdir -p $(call top_dir,$*)
+	rm -f $(call top_dir,$*)/clocks.rpt
 	SYNTH_DEFINES="$(call top_defines,$*)" $(SYNTH) tools/synth.tcl $* rtl/$*.f $(SDC) $(call top_dir,$*) $(NUM_CORES) $(call top_libs,$*) > $(call top_dir,$*)/synth.log 2>&1 || (tail -40 $(call top_dir,$*)/synth.log; exit 1)
 	@! grep -E "SDC-00[0-9]" $(call top_dir,$*)/synth.log || (echo "synth: a line of $(SDC) was not applied to $*"; exit 1)
 	@echo "== $*"
-	@grep -E "^(cells|registers|area|worst slack|total negative slack|clock) " $(call top_dir,$*)/synth.log
+	@grep -E "^(cells|registers|area|worst slack|total negative slack|clock|ports|crossing) " $(call top_dir,$*)/synth.log
 	@if [ "$*" = cmb_top ]; then cat $(call top_dir,$*)/collar.rpt; fi
+	@$(PYTHON) tools/synth_slack.py $(call top_dir,$*)/clocks.rpt $*

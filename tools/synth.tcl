@@ -72,7 +72,7 @@ proc list_files {flist} {
   return [list $files $includes]
 }
 
-# worst slack in a report file, or none
+# worst slack in a report file, none where it finds no path, else unparsed
 proc report_slack {path} {
   set fh [open $path r]
   set text [read $fh]
@@ -83,7 +83,18 @@ proc report_slack {path} {
   if {[regexp {slack (-?[0-9.]+)} $text -> slack]} {
     return $slack
   }
-  return none
+  if {[regexp -line {^no path is found$} $text]} {
+    return none
+  }
+  return unparsed
+}
+
+# endpoints in a report of one line each, or none
+proc count_endpoints {path} {
+  set fh [open $path r]
+  set count [regexp -all -line {^Endpoint .*, slack -?[0-9.]+} [read $fh]]
+  close $fh
+  return $count
 }
 
 # input delay, arrival and slack of the first full path in a report file
@@ -162,15 +173,44 @@ report_results > $outdir/results.rpt
 report_cell_usage > $outdir/cells.rpt
 report_estimate -path_count 10 > $outdir/estimate.rpt
 
-# worst setup slack of each clock
+# worst setup slack of each clock, of the port-to-port paths and of the crossings,
+# which synth.mk checks line by line
 set fh [open $outdir/clocks.rpt w]
+set clock_names {}
 foreach clock [all_clocks] {
-  set name [get_name $clock]
-  report_checks -to $clock -path_count 1 > $outdir/clock_$name.rpt
+  lappend clock_names [get_name $clock]
+}
+puts $fh "clocks $clock_names"
+foreach name $clock_names {
+  report_checks -to [get_clocks $name] -path_count 1 > $outdir/clock_$name.rpt
   set line [format "clock %-8s period %8.1f ps  worst setup slack %s ps" \
-    $name [get_property $clock period] [report_slack $outdir/clock_$name.rpt]]
+    $name [get_property [get_clocks $name] period] [report_slack $outdir/clock_$name.rpt]]
   puts $line
   puts $fh $line
+}
+
+report_checks -from [all_inputs] -to [all_outputs] -path_count 1 > $outdir/ports.rpt
+set port_slack [report_slack $outdir/ports.rpt]
+if {$port_slack eq "none"} {
+  set line "ports no path from an input to an output"
+} else {
+  set line "ports worst setup slack $port_slack ps"
+}
+puts $line
+puts $fh $line
+
+# paths between TCK and the engine clock, timed by their maximum delay
+if {"tck_i" in $clock_names} {
+  set engine [lsearch -all -inline -regexp $clock_names {^clk_(i|v)$}]
+  foreach {name from to} [list tck_to_clk tck_i $engine clk_to_tck $engine tck_i] {
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 100000 -format end \
+      > $outdir/crossing_${name}_end.rpt
+    report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 1 > $outdir/crossing_$name.rpt
+    set line [format "crossing %s worst setup slack %s ps, %d endpoints" \
+      $name [report_slack $outdir/crossing_$name.rpt] [count_endpoints $outdir/crossing_${name}_end.rpt]]
+    puts $line
+    puts $fh $line
+  }
 }
 close $fh
 
