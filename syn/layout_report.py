@@ -10,6 +10,9 @@ CROSSINGS = ("tck_to_clk", "clk_to_tck")
 
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+|none)$")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)$")
+PATH_LINE = re.compile(
+    r"(port path|tdo return) (\w+) (?:(none)|slack (-?\d+\.\d+) delay (-?\d+\.\d+) from (\S+) to (\S+))$"
+)
 CROSSING_LINE = re.compile(
     r"crossing (\w+) (\w+) slack (-?\d+\.\d+|none) endpoints (\d+)(?: from (\S+) to (\S+))?$"
 )
@@ -40,6 +43,13 @@ def corner_figures(path):
             figures[match[1]] = (float(match[2]), float(match[3]), ports)
         elif match := UNROUTED_LINE.match(line):
             figures["unrouted nets"] = int(match[1])
+        elif match := PATH_LINE.match(line):
+            if match[3]:
+                figures.setdefault(match[1], {})[match[2]] = None
+            else:
+                figures.setdefault(match[1], {})[match[2]] = (
+                    float(match[4]), float(match[5]), match[6], match[7]
+                )
         elif line == "crossing none":
             figures["no crossings"] = True
         elif match := CROSSING_LINE.match(line):
@@ -73,6 +83,24 @@ def crossing_failures(design, figures, has_tap):
                 failures.append(f"{design}: no timed crossing path for {name} at {corner}")
             elif slack < 0:
                 failures.append(f"{design}: {name} at {corner} misses by {-slack} ps ({start} to {end})")
+    return failures
+
+
+# the worst port path matches the port figure, and a hub returns TDO through its chain
+def path_failures(design, figures, has_port_tdo):
+    failures = []
+    for corner in CORNERS:
+        ports = figures[corner][2]
+        path = figures.get("port path", {}).get(corner)
+        if ports is not None and (path is None or abs(path[0] - ports) > 0.1):
+            failures.append(f"{design}: no port path line at {corner} for the port slack {ports}")
+        if not has_port_tdo:
+            continue
+        tdo = figures.get("tdo return", {}).get(corner)
+        if tdo is None:
+            failures.append(f"{design}: no TDO return path at {corner}")
+        elif tdo[0] < 0:
+            failures.append(f"{design}: TDO return at {corner} misses by {-tdo[0]} ps")
     return failures
 
 
@@ -171,6 +199,7 @@ def main():
 
     failures = []
     rows = []
+    details = []
     for design in args.designs:
         base = f"asap7/{design}/base"
         work = Path(args.build) / design
@@ -187,7 +216,9 @@ def main():
             failures.append(str(error))
             continue
 
+        details.append((design, figures))
         failures += crossing_failures(design, figures, "tck_i" in ports)
+        failures += path_failures(design, figures, any(port.startswith("port_tdo_i") for port in ports))
         if missing:
             failures.append(f"{design}: no minimum and maximum delay on {', '.join(missing[:8])}")
         if recovery_off:
@@ -213,6 +244,17 @@ def main():
         crossing = "none" if crossing is None else f"{crossing:.1f} ps"
         print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>12}{crossing:>12}"
               f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
+    for design, figures in details:
+        for kind in ("port path", "tdo return"):
+            for corner, path in sorted(figures.get(kind, {}).items()):
+                if path is not None:
+                    slack, delay, start, end = path
+                    print(f"{design} {kind} {corner}: slack {slack:.1f} ps, delay {delay:.1f} ps, "
+                          f"{start} to {end}")
+        for (corner, name), (slack, endpoints, start, end) in sorted(figures["crossings"].items()):
+            if slack is not None:
+                print(f"{design} crossing {name} {corner}: slack {slack:.1f} ps over {endpoints} "
+                      f"endpoints, worst {start} to {end}")
     for failure in failures:
         print(f"FAIL {failure}")
     return 1 if failures else 0
