@@ -114,7 +114,6 @@ def run_one(args, test, binaries):
             if not args.sim_random:
                 return name, "FAIL: no --sim-random given", 0.0, ""
             cmd += shlex.split(args.sim_random.format(seed=seed, module="cmb_hub_top"))
-            cmd.append("+two_state_start")
         if "{plusargs}" not in args.sim_cmd:
             cmd += plusargs
     log = os.path.join(args.build, f"{name}.{args.sim}.log")

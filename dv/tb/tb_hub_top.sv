@@ -45,6 +45,7 @@ module tb_hub_top;
   logic tck;
   logic trst_n;
   logic trst_start;
+  logic port_start;
   logic tms;
   logic tdi;
   logic tdo;
@@ -191,7 +192,7 @@ module tb_hub_top;
         .IDCODE(BASE | 32'(p) << 28)
     ) u_tap_model (
         .tck_i(tck),
-        .trst_ni(port_trst_n[p]),
+        .trst_ni(port_trst_n[p] || port_start),
         .tms_i(port_tms[p]),
         .tdi_i(port_tdi[p]),
         .tdo_o(port_tdo[p]),
@@ -263,7 +264,7 @@ module tb_hub_top;
       .clk_i(clk),
       .rst_ni(eng_rst_n[0]),
       .tck_i(tck),
-      .trst_ni(port_trst_n[0]),
+      .trst_ni(port_trst_n[0] || port_start),
       .tms_i(port_tms[0]),
       .tdi_i(port_tdi[0]),
       .tdo_o(port_tdo[0]),
@@ -407,7 +408,7 @@ module tb_hub_top;
   bit tck_x_reported;
 
   always @(negedge rst_n) armed <= 1'b1;
-  always @(negedge trst_n) tck_armed <= 1'b1;
+  always @(negedge trst_start) tck_armed <= 1'b1;
 
   longint x_first;
   longint x_last;
@@ -1109,9 +1110,11 @@ module tb_hub_top;
     string path;
     cycle = 0;
     rst_n = 1'b1;
-    // A two-state start has no unknown-to-zero edge on trst_ni, so it is given a
-    // fall 1 ps in; a four-state start keeps trst_ni low from time zero.
-    trst_start = $test$plusargs("two_state_start");
+    // A two-state start has no unknown-to-zero edge, so trst_ni is pulsed high
+    // from 1 ps to 2 ps, away from the TCK edge at time zero, and the port TAP
+    // models see their TRST fall 3 ps in, once the hub holds it low.
+    trst_start = 1'b0;
+    port_start = 1'b1;
     eng_rst_n = '1;
     port_ready = '1;
     port_parked = '1;
@@ -1148,8 +1151,12 @@ module tb_hub_top;
     // also resets asynchronously before the first clock edge
     #1;
     rst_n = 1'b0;
-    trst_start = 1'b0;
+    trst_start = 1'b1;
     eng_rst_n = '0;
+    #1;
+    trst_start = 1'b0;
+    #1;
+    port_start = 1'b0;
     repeat (2) @(posedge clk);
     #1;
     run_commands();
