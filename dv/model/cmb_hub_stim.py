@@ -237,6 +237,35 @@ class Test:
         """Access cycles of the longest APB transfer since access_clear."""
         self.emit("maccmax", limit, name)
 
+    def apb_after_shift(self, delay, write, addr, data=0):
+        """An APB transfer beside the next scan, delay clock cycles after the host
+        TAP leaves its shift state."""
+        self.emit("apbtdo", delay, int(write), addr, data & ones(32))
+
+    def order_check(self, e, apb_first_reads, bridge_first_reads):
+        """Tell from engine e's reads since eng_log_clear which of the background APB
+        access and the bridge access went first. The APB access must have had no
+        wait for the bridge when it went first, and must have gone first when the
+        register file saw both in one cycle."""
+        self.emit("ordchk", e, apb_first_reads, bridge_first_reads)
+
+    def trst_after_shift(self, delay_ps, width_ps=5000):
+        """A TRST pulse delay_ps after the host TAP leaves its next shift state."""
+        self.emit("trsttdo", delay_ps, width_ps)
+
+    def once_check(self, e, reads):
+        """A command's collect of engine e ran once (reads reads since eng_log_clear,
+        with COLLECT_DONE) or not at all (none, without it), and nothing was refused."""
+        self.emit("onceck", e, reads)
+
+    def once_min(self, count):
+        """At least count once_check cases ran their collect since the last call."""
+        self.emit("oncemin", count)
+
+    def meet_min(self, count):
+        """At least count order_check cases met in one cycle since the last call."""
+        self.emit("meetmin", count)
+
     def command(self, bits, err=0):
         self.write(CTRL, bits, err)
 
@@ -300,6 +329,28 @@ class Test:
     def eng_last_length(self, e, cycles):
         """Cycles of the engine's last transfer, setup and pready cycles counted."""
         self.emit("elen", e, cycles)
+
+    def eng_ask(self, e, macro, delay=0, after_read=None):
+        """One request of engine e for macro (any index up to 31), raised delay cycles
+        after the engine answers a read of offset after_read, or after the next clock
+        edge without one. It is held across an engine reset until acknowledged."""
+        self.emit("eask", e, macro, delay, int(after_read is not None), after_read or 0)
+
+    def eng_ask_check(self, e, data, err=0, latency=12):
+        """The answer to the request of eng_ask, within latency cycles of its
+        first cycle, both counted."""
+        self.emit("easkchk", e, data & ones(32), int(err), latency)
+
+    def eng_ask_meet(self, e, m, old, new, allowed):
+        """Classify the answer to eng_ask with HELDe read over APB: 0 the old word with
+        HELD clear, 1 the old word with HELD set, 2 the new word with HELD clear, 3 the
+        new word with HELD set. The class must be in the allowed mask and not below
+        the class of the case before it in the sweep."""
+        self.emit("easkmeet", e, m, old & ones(32), new & ones(32), allowed)
+
+    def eng_ask_sweep_end(self, required):
+        """Every class of the mask was seen since the last sweep end."""
+        self.emit("easkend", required)
 
     def field(self, hub, e, m, repair=None, origin=None):
         """Set an engine's REPAIRm and ORIGINm in the testbench and in the model hub."""
@@ -485,6 +536,47 @@ class Test:
 
     def dr_scan(self, length, din, expected=0, care=0):
         self.emit("dr", length, din, expected, care)
+
+    # bridge through the HUBNET access segment, with every port parked
+
+    def hubnet_select(self):
+        self.ir_scan(4, IR_HUBNET, IR_CAPTURE, 0xF)
+
+    def bridge_open(self):
+        """Open the access SIB from both SIBs closed."""
+        self.dr_scan(self.nport + 2, 1 << self.nport + 1, 0, ones(self.nport + 2))
+
+    def _bridge_scan(self, segment, busy=0, err=None, addr=None, data=None):
+        n = self.nport
+        expected = 1 << n + 1 | busy << n + 2
+        care = ones(n + 3)
+        if err is not None:
+            expected |= int(err) << n + 3
+            care |= 1 << n + 3
+        if addr is not None:
+            expected |= (addr >> 2 & 0x3FF) << n + 4
+            care |= 0x3FF << n + 4
+        if data is not None:
+            expected |= (data & ones(32)) << n + 14
+            care |= ones(32) << n + 14
+        self.dr_scan(n + 46, 1 << n + 1 | segment << n + 2, expected, care)
+
+    def bridge_first_launch(self, write, addr, data=0):
+        """The first bridge access after the TAP's reset. Its capture holds the
+        address of the last launched access, which the specification leaves open
+        until then, so the unknown-output check of the scan path is off for it."""
+        self.emit("pathopen", 1)
+        self.bridge_launch(write, addr, data)
+        self.emit("pathopen", 0)
+
+    def bridge_launch(self, write, addr, data=0):
+        """A bridge access, launched at Update-DR, after the last one has ended."""
+        self._bridge_scan(1 | int(write) << 1 | (addr >> 2 & 0x3FF) << 2 | (data & ones(32)) << 12)
+
+    def bridge_result(self, addr, data=None, err=0):
+        """Capture of the last access: not busy, its error bit, its address and,
+        when given, the data of the last completed read."""
+        self._bridge_scan(0, 0, err, addr, data)
 
     def tap_idcode(self):
         self.ir_scan(4, IR_IDCODE, IR_CAPTURE, 0xF)

@@ -203,8 +203,69 @@ module cmb_hub_eng_model #(
     return auto_ready ? (load_state == LOAD_DONE) : mem_ready_set;
   endfunction
 
-  assign fuse_req_o = rst_ni === 1'b1 && load_state == LOAD_REQ;
-  assign fuse_addr_o = 5'(load_index);
+  // single requests of the testbench, of any macro index, raised a set number of
+  // cycles after a trigger and held across an engine reset
+  bit ask_armed;
+  bit ask_on_read;
+  logic [11:0] ask_addr;
+  logic [4:0] ask_macro;
+  int unsigned ask_wait;
+  bit ask_counting;
+  bit ask_req;
+  bit ask_got;
+  logic [31:0] ask_data;
+  bit ask_err;
+  longint ask_raised;
+  int ask_latency;
+
+  function automatic void ask(int macro, int delay, bit on_read, int addr);
+    ask_macro = 5'(macro);
+    ask_wait = delay;
+    ask_on_read = on_read;
+    ask_addr = {addr[11:2], 2'b00};
+    ask_counting = 1'b0;
+    ask_got = 1'b0;
+    ask_data = '0;
+    ask_err = 1'b0;
+    ask_latency = -1;
+    ask_armed = 1'b1;
+  endfunction
+
+  initial begin
+    ask_armed = 1'b0;
+    ask_req = 1'b0;
+    ask_got = 1'b0;
+  end
+
+  always @(posedge clk_i) begin
+    if (ask_req) begin
+      if (fuse_ack_i === 1'b1) begin
+        ask_req <= 1'b0;
+        ask_got = 1'b1;
+        ask_data = fuse_data_i;
+        ask_err = fuse_err_i;
+        ask_latency = int'(now - ask_raised) + 1;
+      end
+    end else if (ask_armed) begin
+      if (!ask_counting && (!ask_on_read ||
+          (pready_o && !pwrite_i && {paddr_i[11:2], 2'b00} == ask_addr))) begin
+        ask_counting = 1'b1;
+      end
+      if (ask_counting) begin
+        if (ask_wait == 0) begin
+          if (load_state == LOAD_REQ) report("single request during the load");
+          ask_req <= 1'b1;
+          ask_raised <= now + 1;
+          ask_armed = 1'b0;
+        end else begin
+          ask_wait--;
+        end
+      end
+    end
+  end
+
+  assign fuse_req_o = (rst_ni === 1'b1 && load_state == LOAD_REQ) || ask_req;
+  assign fuse_addr_o = ask_req ? ask_macro : 5'(load_index);
 
   always @(posedge clk_i) now <= now + 1;
 
@@ -221,7 +282,9 @@ module cmb_hub_eng_model #(
       gap_count <= 0;
       seen_start <= -1;
     end else begin
-      if (fuse_ack_i === 1'b1 && load_state != LOAD_REQ) report("fuse acknowledge without a request");
+      if (fuse_ack_i === 1'b1 && load_state != LOAD_REQ && !ask_req) begin
+        report("fuse acknowledge without a request");
+      end
       if ($isunknown(fuse_ack_i)) report("fuse acknowledge unknown");
       case (load_state)
         LOAD_IDLE: begin
@@ -233,7 +296,7 @@ module cmb_hub_eng_model #(
         end
         LOAD_REQ: begin
           if (seen_start < 0 && ready_i === 1'b1) seen_start <= now;
-          if (fuse_ack_i === 1'b1) begin
+          if (fuse_ack_i === 1'b1 && !ask_req) begin
             int latency;
             // cycles from the first one seen with the store ready to the acknowledge, both counted
             latency = int'(now - (seen_start < 0 ? now : seen_start)) + 1;

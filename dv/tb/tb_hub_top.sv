@@ -238,7 +238,10 @@ module tb_hub_top;
     EOP_CLEAR_LOG,
     EOP_CHECK_GOT,
     EOP_CHECK_READS,
-    EOP_CHECK_REPAIR
+    EOP_CHECK_REPAIR,
+    EOP_ASK,
+    EOP_CHECK_ASK,
+    EOP_CHECK_ASK_MEET
   } eng_op_e;
 
   event eng_event;
@@ -253,6 +256,13 @@ module tb_hub_top;
   int unsigned eng_writes[NENG];
   int unsigned eng_slverrs[NENG];
   int eng_last_length[NENG];
+
+  // a single request's answer, classified with the word's HELD bit over a sweep
+  logic [31:0] ask_seen_data;
+  bit ask_seen_err;
+  bit ask_seen_got;
+  int meet_last_class;
+  bit [3:0] meet_classes;
 
 `ifdef HUB_POST
   localparam int unsigned FIRST_MODEL = 1;
@@ -377,6 +387,30 @@ module tb_hub_top;
                              u_eng.repair[int'(arg[1])], arg[2][31:0]));
             end
           end
+          EOP_ASK: u_eng.ask(int'(arg[1]), int'(arg[2]), arg[3][0], int'(arg[4]));
+          EOP_CHECK_ASK: begin
+            if (!u_eng.ask_got) begin
+              fail($sformatf("engine %0d: no answer to its request for macro %0d", e,
+                             u_eng.ask_macro));
+            end else begin
+              $display("%0d: engine %0d macro %0d answered %h err %b after %0d cycles", cycle, e,
+                       u_eng.ask_macro, u_eng.ask_data, u_eng.ask_err, u_eng.ask_latency);
+              if (u_eng.ask_data !== arg[1][31:0] || u_eng.ask_err !== arg[2][0]) begin
+                fail($sformatf("engine %0d macro %0d: answer %h err %b, expected %h err %b", e,
+                               u_eng.ask_macro, u_eng.ask_data, u_eng.ask_err, arg[1][31:0],
+                               arg[2][0]));
+              end
+              if (u_eng.ask_latency > int'(arg[3])) begin
+                fail($sformatf("engine %0d macro %0d: answer after %0d cycles, more than %0d", e,
+                               u_eng.ask_macro, u_eng.ask_latency, arg[3]));
+              end
+            end
+          end
+          EOP_CHECK_ASK_MEET: begin
+            ask_seen_data = u_eng.ask_data;
+            ask_seen_err  = u_eng.ask_err;
+            ask_seen_got  = u_eng.ask_got;
+          end
           default: ;
         endcase
       end
@@ -407,6 +441,9 @@ module tb_hub_top;
   bit x_reported;
   bit tck_x_reported;
 
+  // set by a case around a scan whose captured bits the specification leaves open
+  bit path_open;
+
   always @(negedge rst_n) armed <= 1'b1;
   always @(negedge trst_start) tck_armed <= 1'b1;
 
@@ -435,7 +472,8 @@ module tb_hub_top;
 
   always @(negedge tck) begin
     if (tck_armed && !tck_x_reported &&
-        $isunknown({tdo, tdo_oe, port_tms, port_tdi, port_trst_n})) begin
+        $isunknown({path_open ? 1'b0 : tdo, tdo_oe, port_tms, path_open ? '0 : port_tdi,
+                    port_trst_n})) begin
       tck_x_reported = 1'b1;
       fail($sformatf("unknown output on the TCK side: tdo %b tdo_oe %b tms %b tdi %b trst_n %b",
                      tdo, tdo_oe, port_tms, port_tdi, port_trst_n));
@@ -707,6 +745,60 @@ module tb_hub_top;
     join_none
   endtask
 
+  // An APB transfer in the background, delay cycles after the host TAP leaves its
+  // next shift, so that a sweep of delays walks it over the bridge access of that scan.
+  logic [31:0] bg_rdata;
+  bit bg_err;
+  int bg_cycles;
+  bit meet_seen;
+  int unsigned meet_count;
+
+  task automatic apb_after_shift(int unsigned delay, bit write, logic [15:0] addr,
+                                 logic [31:0] data);
+    bg_busy++;
+    meet_seen = 1'b0;
+    fork
+      begin
+        logic [31:0] rdata;
+        bit err;
+        @(negedge tdo_oe);
+        repeat (delay) @(posedge clk);
+        #1;
+        apb_transfer(write, addr, data, 4'hF, rdata, err);
+        bg_rdata = rdata;
+        bg_err = err;
+        bg_cycles = last_access_cycles;
+        bg_busy--;
+      end
+    join_none
+  endtask
+
+  // a TRST pulse delay ps after the host TAP leaves its next shift
+  int unsigned once_taken;
+
+  task automatic trst_after_shift(int unsigned delay, int unsigned width);
+    bg_busy++;
+    fork
+      begin
+        @(negedge tdo_oe);
+        #(delay);
+        u_tap.pulse_trst(0, width);
+        #(width);
+        bg_busy--;
+      end
+    join_none
+  endtask
+
+  // The register file's own view of an APB and a bridge access in one cycle, taken
+  // only to tell which case of a sweep placed the two together.
+`ifndef HUB_NO_STORE_PATH
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && dut.u_regs.apb_access && dut.u_regs.bus_req_i.valid &&
+        !dut.u_regs.tap_ack_q)
+      meet_seen = 1'b1;
+  end
+`endif
+
   // an engine reset that falls in the cycle after the engine bus first shows addr
   // to that engine
   task automatic engine_reset_on(int unsigned e, logic [11:0] addr, int unsigned cycles,
@@ -942,6 +1034,55 @@ module tb_hub_top;
         "egot": dispatch(EOP_CHECK_GOT, 4);
         "ereads": dispatch(EOP_CHECK_READS, 3);
         "erepchk": dispatch(EOP_CHECK_REPAIR, 3);
+        "eask": dispatch(EOP_ASK, 5);
+        "easkchk": dispatch(EOP_CHECK_ASK, 4);
+        "easkmeet":
+        if (read_args(5)) begin
+          logic [31:0] held;
+          logic [31:0] old_word;
+          logic [31:0] new_word;
+          bit held_err;
+          int word_class;
+          int unsigned macro;
+          macro = int'(arg[1]);
+          old_word = arg[2][31:0];
+          new_word = arg[3][31:0];
+          eng_sel = int'(arg[0]);
+          eng_op = EOP_CHECK_ASK_MEET;
+          ->eng_event;
+          #1;
+          apb_transfer(1'b0, 16'h060 + 16'(4 * eng_sel), '0, 4'h0, held, held_err);
+          word_class = ask_seen_data === old_word ? (held[macro] ? 1 : 0) :
+              ask_seen_data === new_word ? (held[macro] ? 3 : 2) : -1;
+          $display("%0d: engine %0d macro %0d answered %h, HELD %b", cycle, eng_sel, macro,
+                   ask_seen_data, held[macro]);
+          if (!ask_seen_got || ask_seen_err !== 1'b0 || held_err) begin
+            fail($sformatf("engine %0d macro %0d: no clean answer (got %b err %b) or HELD read error",
+                           eng_sel, macro, ask_seen_got, ask_seen_err));
+          end else if (word_class < 0) begin
+            fail($sformatf("engine %0d macro %0d: answer %h is neither %h nor %h", eng_sel, macro,
+                           ask_seen_data, old_word, new_word));
+          end else if (!arg[4][word_class]) begin
+            fail($sformatf("engine %0d macro %0d: answer %h with HELD %b", eng_sel, macro,
+                           ask_seen_data, held[macro]));
+          end else if (word_class < meet_last_class) begin
+            fail($sformatf("engine %0d macro %0d: answer %h with HELD %b after a later outcome",
+                           eng_sel, macro, ask_seen_data, held[macro]));
+          end
+          if (word_class >= 0) begin
+            meet_classes[word_class] = 1'b1;
+            meet_last_class = word_class;
+          end
+        end
+        "easkend":
+        if (read_args(1)) begin
+          if ((meet_classes & arg[0][3:0]) != arg[0][3:0]) begin
+            fail($sformatf("outcomes %b seen over the sweep, expected %b among them", meet_classes,
+                           arg[0][3:0]));
+          end
+          meet_classes = '0;
+          meet_last_class = 0;
+        end
         "eworst":
         if (read_args(2)) begin
           if (eng_worst[int'(arg[0])] > int'(arg[1])) begin
@@ -1017,6 +1158,59 @@ module tb_hub_top;
         "rd": if (read_args(4)) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][1:0]);
         "poll": if (read_args(4)) poll(arg[0][15:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
         "accclr": longest_access = 0;
+        "apbtdo":
+        if (read_args(4)) apb_after_shift(int'(arg[0]), arg[1][0], arg[2][15:0], arg[3][31:0]);
+        "ordchk":
+        if (read_args(3)) begin
+          int reads;
+          bit apb_first;
+          reads = int'(eng_reads[int'(arg[0])]);
+          apb_first = reads == int'(arg[1]);
+          $display("%0d: %0d reads of engine %0d, APB access of %0d cycles, meet %b", cycle, reads,
+                   arg[0], bg_cycles, meet_seen);
+          if (!apb_first && reads != int'(arg[2])) begin
+            fail($sformatf("engine %0d read %0d times, expected %0d or %0d", arg[0], reads,
+                           arg[1], arg[2]));
+          end else if (bg_err) begin
+            fail("background APB access answered with pslverr");
+          end else if (apb_first && bg_cycles != 2) begin
+            fail($sformatf("APB access served first took %0d access cycles", bg_cycles));
+          end else if (meet_seen && !apb_first) begin
+            fail("bridge access served before the APB access that met it");
+          end
+          if (meet_seen) meet_count++;
+        end
+        "trsttdo": if (read_args(2)) trst_after_shift(int'(arg[0]), int'(arg[1]));
+        "onceck":
+        if (read_args(2)) begin
+          logic [31:0] event_bits;
+          bit event_err;
+          int reads;
+          reads = int'(eng_reads[int'(arg[0])]);
+          apb_transfer(1'b0, 16'h014, '0, 4'h0, event_bits, event_err);
+          $display("%0d: %0d reads of engine %0d, EVENT %h", cycle, reads, arg[0], event_bits);
+          if (reads != 0 && reads != int'(arg[1])) begin
+            fail($sformatf("engine %0d read %0d times, expected 0 or %0d", arg[0], reads, arg[1]));
+          end else if (event_err || event_bits[2] !== (reads != 0) || event_bits[9] !== 1'b0) begin
+            fail($sformatf("EVENT %h after %0d reads of engine %0d", event_bits, reads, arg[0]));
+          end
+          if (reads != 0) once_taken++;
+        end
+        "oncemin":
+        if (read_args(1)) begin
+          if (once_taken < int'(arg[0])) begin
+            fail($sformatf("%0d accesses completed, expected at least %0d", once_taken, arg[0]));
+          end
+          once_taken = 0;
+        end
+        "meetmin":
+        if (read_args(1)) begin
+          if (meet_count < int'(arg[0])) begin
+            fail($sformatf("%0d APB and bridge accesses met, expected at least %0d", meet_count,
+                           arg[0]));
+          end
+          meet_count = 0;
+        end
         "maccmax":
         if (read_args(1)) begin
           text = read_word();
@@ -1041,6 +1235,7 @@ module tb_hub_top;
           end
         end
         "tck": if (read_args(1)) u_tap.set_half_period(int'(arg[0]));
+        "pathopen": if (read_args(1)) path_open = arg[0][0];
         "trst": u_tap.reset_trst();
         "trstbg": if (read_args(2)) u_tap.pulse_trst(int'(arg[0]), int'(arg[1]));
         "tapreset": u_tap.reset_tms();
@@ -1132,6 +1327,12 @@ module tb_hub_top;
     bg_busy = 0;
     last_access_cycles = 0;
     longest_access = 0;
+    meet_classes = '0;
+    meet_last_class = 0;
+    path_open = 1'b0;
+    meet_seen = 1'b0;
+    meet_count = 0;
+    once_taken = 0;
 `ifdef HUB_POST
     post_worst = -1;
 `endif
