@@ -226,6 +226,11 @@ which leaves room for the registered stop of a word before its W1, and drops
 from then on. Writes are kept off the tester's rows, whose data the generators
 take from the model.
 
+The TAP driver can leave Run-Test/Idle after an exact number of TCK cycles
+there between scans, and it fails when the stimulus comes too late for that.
+It can also move the next rising TCK edge to a given offset from a rising
+``clk_i`` edge.
+
 Tests
 -----
 
@@ -275,6 +280,13 @@ Tests
    ``tap_run``               IDCODE and BYPASS, register access through the
                              bridge, a run configured, started, polled and read
                              over the TAP, diagnostic segment, refused starts
+   ``tap_diag_scans``        the readback of one fail in four scans after a TAP
+                             reset, at 50 MHz with one TCK cycle in
+                             Run-Test/Idle between scans, after stop-on-fail
+                             runs on macros 21 and 22 in turn, at eight phases
+                             of TCK against ``clk_i``, with SIB diag alone and
+                             with SIB status for DIAG_PENDING, the segment
+                             against the model's capture
    ``dr06_status_phase``     20 physical-space runs ending with a fail, which
                              no repair hides, status polled at varied TCK
                              periods until RUN_DONE, never without RUN_FAIL

@@ -806,6 +806,15 @@ class Test:
     def tck(self, half_ps=10000, phase_ps=0):
         self.emit("tck", half_ps, phase_ps)
 
+    def tck_align(self, offset_ps):
+        """Put the next rising TCK edge offset_ps after a rising clk_i edge."""
+        self.emit("tckalign", offset_ps)
+
+    def tap_gap(self, cycles):
+        """Leave Run-Test/Idle after exactly this many TCK cycles there between
+        scans, from the next stay on; 0 lets the testbench take its time."""
+        self.emit("tapgap", cycles)
+
     def tap_trst(self):
         self.tap.reset()
         self.emit("trst")
@@ -818,11 +827,15 @@ class Test:
         self.tap.ir = code
         self.emit("ir", code, IR_CAPTURE)
 
-    def status_expect(self, acc_err=None, snapshot=True):
-        """Expected status segment and care mask."""
+    def status_expect(self, acc_err=None, snapshot=True, diag_pending=None):
+        """Expected status segment and care mask; DIAG_PENDING is checked only when
+        diag_pending is given."""
         model = self.model
         value = 1 << TS_TARGET_READY
         care = ones(STATUS_SEG) & ~(1 << TS_DIAG_PENDING)
+        if diag_pending is not None:
+            care |= 1 << TS_DIAG_PENDING
+            value |= int(diag_pending) << TS_DIAG_PENDING
         if acc_err is None:
             acc_err = self.tap.acc_err
         if acc_err is None:
@@ -941,6 +954,19 @@ class Test:
         care &= ~(1 << TS_DIAG_PENDING)
         self.dr([True, False, True], expect={"status": (status, care),
                                              "diag": self.diag_expect()})
+
+    def tap_read_fail(self, status=False):
+        """Read one fail in the four scans after a TAP reset: IJTAG, open SIB diag,
+        request the snapshot, shift it out. With status, SIB status is opened too
+        and DIAG_PENDING is checked at both captures of the chain."""
+        self.tap_tms_reset()
+        self.ir(IR_IJTAG)
+        sibs = [status, False, True]
+        self.dr(sibs)
+        pending, _ = self.status_expect(snapshot=False, diag_pending=False)
+        self.dr(sibs, expect={"status": (pending, ones(3) | 1 << TS_DIAG_PENDING)})
+        self.dr(sibs, expect={"status": self.status_expect(diag_pending=False),
+                              "diag": self.diag_expect()})
 
     def dr_raw(self, length, din, expected, care):
         self.emit("dr", length, din, expected, care)

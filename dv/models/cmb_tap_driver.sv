@@ -13,6 +13,34 @@ module cmb_tap_driver #(
   localparam int unsigned MAX_SCAN = 1024;
 
   int unsigned half_period_ps = HALF_PERIOD_PS;
+  int unsigned pause_ps = 0;
+
+  // TAP state as TMS steers it, kept to time the stays in Run-Test/Idle
+  typedef enum int {
+    TLR,
+    RTI,
+    SELECT_DR,
+    CAPTURE_DR,
+    SHIFT_DR,
+    EXIT1_DR,
+    PAUSE_DR,
+    EXIT2_DR,
+    UPDATE_DR,
+    SELECT_IR,
+    CAPTURE_IR,
+    SHIFT_IR,
+    EXIT1_IR,
+    PAUSE_IR,
+    EXIT2_IR,
+    UPDATE_IR
+  } tap_state_e;
+
+  tap_state_e state = TLR;
+  int unsigned stay = 0;
+  bit stay_since_gap = 1'b0;
+  int unsigned exact_gap = 0;
+  int unsigned gap_overruns = 0;
+  int unsigned gaps_taken = 0;
 
   // the delays below are set at run time and are never zero
   // verilator lint_off ZERODLY
@@ -23,6 +51,10 @@ module cmb_tap_driver #(
     tck_o = 1'b0;
     forever begin
       #(half_period_ps);
+      if (pause_ps != 0) begin
+        #(pause_ps);
+        pause_ps = 0;
+      end
       tck_o = !tck_o;
     end
   end
@@ -39,6 +71,57 @@ module cmb_tap_driver #(
     if (ps < 1) $error("%m: half period %0d ps is not valid", ps);
     else half_period_ps = ps;
   endfunction
+
+  // Hold TCK low for ps more before its next rising edge. Call it while no scan
+  // is under way and TCK is low.
+  function automatic void delay_rise(int ps);
+    if (ps < 1) $error("%m: delay %0d ps is not valid", ps);
+    else pause_ps = ps;
+  endfunction
+
+  // With a gap set, every scan leaves Run-Test/Idle after exactly that many TCK
+  // cycles there, counted from the end of the previous scan or TAP reset. A stay
+  // that began before the call is left alone. 0 lets the TAP idle for as long as
+  // the caller takes between scans.
+  function automatic void set_gap(int unsigned cycles);
+    exact_gap = cycles;
+    stay_since_gap = 1'b0;
+    gap_overruns = 0;
+    gaps_taken = 0;
+  endfunction
+
+  function automatic tap_state_e next_state(tap_state_e from, bit tms);
+    case (from)
+      TLR: return tms ? TLR : RTI;
+      RTI: return tms ? SELECT_DR : RTI;
+      SELECT_DR: return tms ? SELECT_IR : CAPTURE_DR;
+      CAPTURE_DR, SHIFT_DR: return tms ? EXIT1_DR : SHIFT_DR;
+      EXIT1_DR: return tms ? UPDATE_DR : PAUSE_DR;
+      PAUSE_DR: return tms ? EXIT2_DR : PAUSE_DR;
+      EXIT2_DR: return tms ? UPDATE_DR : SHIFT_DR;
+      SELECT_IR: return tms ? TLR : CAPTURE_IR;
+      CAPTURE_IR, SHIFT_IR: return tms ? EXIT1_IR : SHIFT_IR;
+      EXIT1_IR: return tms ? UPDATE_IR : PAUSE_IR;
+      PAUSE_IR: return tms ? EXIT2_IR : PAUSE_IR;
+      EXIT2_IR: return tms ? UPDATE_IR : SHIFT_IR;
+      default: return tms ? SELECT_DR : RTI;
+    endcase
+  endfunction
+
+  always @(posedge tck_o or negedge trst_no) begin
+    if (trst_no !== 1'b1) begin
+      state = TLR;
+      stay  = 0;
+    end else begin
+      if (state == RTI) begin
+        stay++;
+      end else begin
+        stay = 0;
+        stay_since_gap = 1'b1;
+      end
+      state = next_state(state, tms_o);
+    end
+  end
 
   // TMS and TDI change on the falling edge, TDO is taken at the rising edge
   task automatic clock(input bit tms, input bit tdi, output logic tdo);
@@ -87,16 +170,37 @@ module cmb_tap_driver #(
     join_none
   endtask
 
+  // from Run-Test/Idle to Select-DR-Scan, after the exact gap when one is set
+  task automatic leave_idle();
+    @(negedge tck_o);
+    if (exact_gap != 0 && state == RTI && stay_since_gap) begin
+      if (stay >= exact_gap) begin
+        gap_overruns++;
+        $error("%m: %0d TCK cycles in Run-Test/Idle already, the gap is %0d", stay, exact_gap);
+      end
+      while (stay + 1 < exact_gap) begin
+        tms_o = 1'b0;
+        tdi_o = 1'b0;
+        @(posedge tck_o);
+        @(negedge tck_o);
+      end
+      gaps_taken++;
+    end
+    tms_o = 1'b1;
+    tdi_o = 1'b0;
+    @(posedge tck_o);
+  endtask
+
   // from Run-Test/Idle to Shift-IR or Shift-DR, and from Exit1 back
   task automatic enter_ir();
-    step(1'b1);
+    leave_idle();
     step(1'b1);
     step(1'b0);
     step(1'b0);
   endtask
 
   task automatic enter_dr();
-    step(1'b1);
+    leave_idle();
     step(1'b0);
     step(1'b0);
   endtask

@@ -940,6 +940,31 @@ module tb_top;
     end
   end
 
+  // Move the next rising TCK edge to offset_ps after a rising clk_i edge, between
+  // scans.
+  task automatic tck_align(int unsigned offset_ps);
+    longint rise_at;
+    longint target;
+    @(negedge tck);
+    rise_at = longint'($time) + longint'(u_tap.half_period_ps);
+    @(posedge clk);
+    target = longint'($time) + longint'(offset_ps);
+    while (target <= rise_at) target += 2 * CLK_HALF_PS;
+    u_tap.delay_rise(int'(target - rise_at));
+  endtask
+
+  function automatic void tap_gap(int unsigned cycles);
+    if (u_tap.gap_overruns != 0) begin
+      fail($sformatf("%0d stays in Run-Test/Idle longer than %0d TCK cycles", u_tap.gap_overruns,
+                     u_tap.exact_gap));
+    end
+    if (u_tap.exact_gap != 0) begin
+      $display("%0d scans left Run-Test/Idle after exactly %0d TCK cycles", u_tap.gaps_taken,
+               u_tap.exact_gap);
+    end
+    u_tap.set_gap(cycles);
+  endfunction
+
   // ports held quiet while rst_ni is low
   always @(posedge clk) begin
     if (rst_n === 1'b0 && cycle > 2) begin
@@ -2169,6 +2194,8 @@ module tb_top;
         "trst": u_tap.reset_trst();
         "tapreset": u_tap.reset_tms();
         "tckidle": if (read_args(1)) u_tap.idle(int'(arg[0]));
+        "tckalign": if (read_args(1)) tck_align(int'(arg[0]));
+        "tapgap": if (read_args(1)) tap_gap(int'(arg[0]));
         "ir":
         if (read_args(2)) begin
           u_tap.scan_ir(arg[0][3:0], captured);
@@ -2354,6 +2381,7 @@ module tb_top;
   function automatic void finish_test();
     $display("quiesce requests %0d, grants %0d", u_jobs.requests(), u_jobs.grants());
     if (u_jobs.errors() != 0) fail($sformatf("%0d quiesce handshake errors", u_jobs.errors()));
+    if (u_tap.exact_gap != 0) tap_gap(0);
     if (errors == 0) begin
       $display("TEST %s PASS", test_name);
     end else begin
