@@ -226,6 +226,14 @@ which leaves room for the registered stop of a word before its W1, and drops
 from then on. Writes are kept off the tester's rows, whose data the generators
 take from the model.
 
+For the quiesce window of a software run on one history macro, the testbench
+follows the tester's words on every history macro from before the sweep
+starts, while the engine leaves them idle. With g the first cycle in which
+``qsc_ack_i`` is high, it fails on an R1 or a W1 of the tester on either macro
+of the stream from g+2 until the request falls. It counts the reads and writes
+of the window's March on the run's macro against the program, and tells the
+March from the tester by its first op, the write of zero to row 0.
+
 The TAP driver can leave Run-Test/Idle after an exact number of TCK cycles
 there between scans, and it fails when the stimulus comes too late for that.
 It can also move the next rising TCK edge to a given offset from a rising
@@ -349,6 +357,13 @@ Tests
                              traffic, every word read back against the shadow,
                              March runs on the macro after the clear and with
                              the sweep running
+   ``tt_window_hold``        24 software runs on a random history macro with the
+                             sweep over rows 0 to 7 and an ``ecc_ue_i`` pulse
+                             on the macro from 40 cycles before the acknowledge
+                             to 6 after it: no tester word starts on the
+                             window's macros from the second cycle after the
+                             acknowledge, a word with W1 by then runs on, the
+                             March's ops and the runs' results as the model
    ``bira_post``             POST at budget 8 with fault maps on 14 macros,
                              ``ANA`` and ``PROPOSAL`` of every macro
    ``bira_post3``            POST at budget 3, maps in a wave that mixes

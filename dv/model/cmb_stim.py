@@ -675,6 +675,27 @@ class Test:
         for m in range(self.cfg.num_hist) if macros is None else macros:
             self.read(cm.TT_COUNT0 + 4 * m)
 
+    def tt_follow(self, on=True):
+        """Follow the tester's words on every history macro, which must carry no
+        engine access meanwhile; hold_window_run needs it on."""
+        self.emit("holdtrack", int(on))
+
+    def hold_window_run(self, m, ue_at, grant=60, lo=0, hi=3):
+        """A software March C- run on history macro m whose acknowledge comes grant
+        cycles after the request, with an ecc_ue_i pulse on m ue_at cycles from the
+        first cycle of the acknowledge. The testbench checks the tester's words on
+        the stream's two macros against the window's hold."""
+        self.configure([m], lo=lo, hi=hi)
+        self.emit("holdwin", m, ue_at + 100, grant)
+        self.launch()
+        self.model.ecc_event(m, correctable=False)
+        result = self.wait_run(extra=grant + 16)
+        rows = hi - lo + 1
+        reads = sum(1 for e in cm.MARCH_CM for write, _ in e.ops if not write) * rows
+        self.emit("holdend", reads, result.ops - reads, 400)
+        self.check_results()
+        return result
+
     # redundancy analysis
 
     def check_analysis(self, macros=None, notes=True):

@@ -940,6 +940,183 @@ module tb_top;
     end
   end
 
+  // Tester words on the history macros, and on the two macros of one stream
+  // around the quiesce window of a software run on one of them, hw_macro. The
+  // acknowledge comes hw_grant cycles after the request, and ecc_ue_i of hw_macro
+  // pulses hw_ue_at cycles from the first cycle g with the acknowledge high. From
+  // g+2 to the drop of the request no word may start on either macro, and only a
+  // word whose W1 was accepted by g+1 may go on. The engine leaves every history
+  // macro idle, so each macro op is a test op, and the run's March is told from
+  // the tester by its first op, the write of zero to row 0. The words are
+  // followed from before the sweep starts, so that none is met halfway.
+  bit hw_track;
+  bit hw_on;
+  int unsigned hw_macro;
+  int unsigned hw_first;
+  int hw_ue_at;
+  int unsigned hw_grant;
+  bit hw_ue_sent;
+  longint hw_req_at;
+  longint hw_grant_at;
+  longint hw_drop_at;
+  word_e hw_word[NH];
+  logic [HAW-1:0] hw_row[NH];
+  logic [HW:0] hw_data[NH];
+  bit hw_data_due[NH];
+  longint hw_r1[NH];
+  longint hw_march_at;
+  int unsigned hw_reads;
+  int unsigned hw_writes;
+  int unsigned hw_ran_on;
+  int unsigned hw_dropped;
+  int unsigned hw_delay_kept;
+
+  function automatic void hw_follow(bit on);
+    hw_track = on;
+    for (int i = 0; i < NH; i++) begin
+      hw_word[i] = WORD_IDLE;
+      hw_data_due[i] = 1'b0;
+      hw_r1[i] = -1;
+    end
+  endfunction
+
+  function automatic void hw_arm(int unsigned m, int ue_at, int unsigned grant);
+    if (!hw_track) fail("a window's hold is checked only while the tester's words are followed");
+    hw_on = 1'b1;
+    hw_macro = m;
+    hw_first = m & ~32'd1;
+    hw_ue_at = ue_at;
+    hw_grant = grant;
+    hw_ue_sent = 1'b0;
+    hw_req_at = -1;
+    hw_grant_at = -1;
+    hw_drop_at = -1;
+    hw_march_at = -1;
+    hw_reads = 0;
+    hw_writes = 0;
+    hw_ran_on = 0;
+    hw_dropped = 0;
+    hw_delay_kept = u_jobs.delay;
+    u_jobs.set_delay(grant - 3);
+  endfunction
+
+  function automatic void hw_ops(int unsigned i);
+    bit window;
+    bit held;
+    bit march;
+    window = hw_on && hw_grant_at >= 0 && hw_drop_at < 0 && i / 2 == hw_first / 2;
+    held = window && cycle > hw_grant_at + 1;
+    march = window && hw_march_at >= 0 && i == hw_macro;
+
+    if (hw_data_due[i]) begin
+      hw_data[i] = mem_hist_rdata[i];
+      hw_data_due[i] = 1'b0;
+    end
+    if (eng_hist_re[i] !== 1'b0 || eng_hist_we[i] !== 1'b0) begin
+      fail($sformatf("macro %0d: engine access while the tester's words are followed", i));
+    end
+
+    if (mem_hist_re[i] === 1'b1) begin
+      if (march) begin
+        hw_reads++;
+      end else if (hw_word[i] == WORD_W1 && mem_hist_raddr[i] == hw_row[i]) begin
+        hw_word[i] = WORD_R2;
+      end else begin
+        if (hw_word[i] == WORD_W1 || hw_word[i] == WORD_R2) begin
+          fail($sformatf("macro %0d: tester left row %0d between W1 and W2", i, hw_row[i]));
+        end
+        if (held) begin
+          fail($sformatf("macro %0d: tester R1 of row %0d in cycle g+%0d, after the window's hold",
+                         i, mem_hist_raddr[i], cycle - hw_grant_at));
+        end
+        hw_word[i] = WORD_R1;
+        hw_row[i] = mem_hist_raddr[i];
+        hw_r1[i] = cycle;
+        hw_data_due[i] = 1'b1;
+      end
+    end
+
+    if (mem_hist_we[i] === 1'b1) begin
+      if (march) begin
+        hw_writes++;
+      end else if (hw_word[i] == WORD_R1 && !hw_data_due[i] && mem_hist_waddr[i] == hw_row[i] &&
+                   mem_hist_wdata[i] === ~hw_data[i]) begin
+        if (held) begin
+          fail($sformatf("macro %0d: tester W1 of row %0d in cycle g+%0d, after the window's hold",
+                         i, hw_row[i], cycle - hw_grant_at));
+        end else if (window) begin
+          hw_ran_on++;
+        end
+        hw_word[i] = WORD_W1;
+      end else if (hw_word[i] == WORD_R2 && mem_hist_waddr[i] == hw_row[i] &&
+                   mem_hist_wdata[i] === hw_data[i]) begin
+        hw_word[i] = WORD_DONE;
+      end else if (window && i == hw_macro && mem_hist_waddr[i] == '0 && mem_hist_wdata[i] === '0) begin
+        if (hw_word[i] == WORD_W1 || hw_word[i] == WORD_R2) begin
+          fail($sformatf("macro %0d: March began with row %0d between W1 and W2", i, hw_row[i]));
+        end
+        if (hw_word[i] == WORD_R1) hw_dropped++;
+        hw_word[i]  = WORD_IDLE;
+        hw_march_at = cycle;
+        hw_writes   = 1;
+      end else begin
+        fail($sformatf(
+             "macro %0d: write of %h to row %0d outside a word in cycle %0d", i, mem_hist_wdata[i],
+             mem_hist_waddr[i], cycle));
+      end
+    end
+  endfunction
+
+  // sampled at the falling edge, once every op of the cycle has settled
+  always @(negedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (hw_track) hw_follow(1'b1);
+    end else if (hw_track) begin
+      if (hw_on) begin
+        if (hw_req_at < 0 && qsc_req === 1'b1) hw_req_at = cycle;
+        if (hw_req_at >= 0 && !hw_ue_sent &&
+            cycle == hw_req_at + longint'(hw_grant) + longint'(hw_ue_at) - 1) begin
+          u_ecc.uncorrectable(hw_macro);
+          hw_ue_sent = 1'b1;
+        end
+        if (hw_req_at >= 0 && hw_grant_at < 0 && qsc_ack === 1'b1) begin
+          hw_grant_at = cycle;
+          if (cycle != hw_req_at + longint'(hw_grant)) begin
+            fail($sformatf("acknowledge %0d cycles after the request, expected %0d",
+                           cycle - hw_req_at, hw_grant));
+          end
+        end
+        if (hw_grant_at >= 0 && hw_drop_at < 0 && qsc_req !== 1'b1) begin
+          hw_drop_at = cycle;
+          $display("macro %0d: ecc_ue_i at g%s%0d, March from g+%0d, drop at g+%0d, last R1 at g%s%0d on %0d and g%s%0d on %0d, %0d words run on, %0d dropped",
+                   hw_macro, hw_ue_at < 0 ? "" : "+", hw_ue_at, hw_march_at - hw_grant_at,
+                   cycle - hw_grant_at, hw_r1[hw_first] < hw_grant_at ? "" : "+",
+                   hw_r1[hw_first] - hw_grant_at, hw_first,
+                   hw_r1[hw_first+1] < hw_grant_at ? "" : "+", hw_r1[hw_first+1] - hw_grant_at,
+                   hw_first + 1, hw_ran_on, hw_dropped);
+        end
+      end
+      for (int unsigned i = 0; i < NH; i++) hw_ops(i);
+    end
+  end
+
+  task automatic hold_window_end(int unsigned reads, int unsigned writes, longint limit);
+    longint start;
+    start = cycle;
+    while (hw_drop_at < 0 && cycle - start <= limit) @(posedge clk);
+    if (hw_req_at < 0) fail("no quiesce request seen");
+    else if (hw_grant_at < 0) fail("no acknowledge seen");
+    else if (hw_drop_at < 0) fail($sformatf("request not dropped within %0d cycles", limit));
+    else if (!hw_ue_sent) fail("ecc_ue_i pulse not sent");
+    else if (hw_march_at < 0) fail($sformatf("no March write of row 0 on macro %0d", hw_macro));
+    else if (hw_reads != reads || hw_writes != writes) begin
+      fail($sformatf("macro %0d: %0d reads and %0d writes in the window, the March makes %0d and %0d",
+                     hw_macro, hw_reads, hw_writes, reads, writes));
+    end
+    hw_on = 1'b0;
+    u_jobs.set_delay(hw_delay_kept);
+  endtask
+
   // Move the next rising TCK edge to offset_ps after a rising clk_i edge, between
   // scans.
   task automatic tck_align(int unsigned offset_ps);
@@ -2357,6 +2534,9 @@ module tb_top;
         "ttorder": if (read_args(3)) tt_order(int'(arg[0]), longint'(arg[1]), int'(arg[2]));
         "ttmoves": if (read_args(2)) tt_moves(longint'(arg[0]), int'(arg[1]));
         "eccwait": while (u_ecc.busy()) @(posedge clk);
+        "holdtrack": if (read_args(1)) hw_follow(arg[0][0]);
+        "holdwin": if (read_args(3)) hw_arm(int'(arg[0]), int'(arg[1]) - 100, int'(arg[2]));
+        "holdend": if (read_args(3)) hold_window_end(int'(arg[0]), int'(arg[1]), longint'(arg[2]));
         "irq":
         if (read_args(1)) begin
           if (irq !== arg[0][0]) fail($sformatf("irq_o is %b, expected %b", irq, arg[0][0]));
@@ -2421,6 +2601,8 @@ module tb_top;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
     for (int m = 0; m < NH; m++) fw_state[m] = FW_SERVED;
     fw_on = 1'b0;
+    hw_on = 1'b0;
+    hw_track = 1'b0;
     fw_hits = '0;
     fw_inside = 0;
     mce_q = 1'b0;
