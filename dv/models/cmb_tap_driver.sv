@@ -40,6 +40,8 @@ module cmb_tap_driver #(
   bit stay_since_gap = 1'b0;
   int unsigned exact_gap = 0;
   int unsigned gap_overruns = 0;
+  int unsigned gap_misses = 0;
+  bit gap_exit = 1'b0;
   int unsigned gaps_taken = 0;
 
   // the delays below are set at run time and are never zero
@@ -87,6 +89,7 @@ module cmb_tap_driver #(
     exact_gap = cycles;
     stay_since_gap = 1'b0;
     gap_overruns = 0;
+    gap_misses = 0;
     gaps_taken = 0;
   endfunction
 
@@ -115,6 +118,8 @@ module cmb_tap_driver #(
     end else begin
       if (state == RTI) begin
         stay++;
+        if (tms_o && gap_exit && stay != exact_gap) gap_misses++;
+        if (tms_o) gap_exit = 1'b0;
       end else begin
         stay = 0;
         stay_since_gap = 1'b1;
@@ -185,6 +190,7 @@ module cmb_tap_driver #(
         @(negedge tck_o);
       end
       gaps_taken++;
+      gap_exit = 1'b1;
     end
     tms_o = 1'b1;
     tdi_o = 1'b0;

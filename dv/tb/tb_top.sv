@@ -1135,9 +1135,13 @@ module tb_top;
       fail($sformatf("%0d stays in Run-Test/Idle longer than %0d TCK cycles", u_tap.gap_overruns,
                      u_tap.exact_gap));
     end
+    if (u_tap.gap_misses != 0) begin
+      fail($sformatf("%0d stays in Run-Test/Idle between scans not %0d TCK cycles long",
+                     u_tap.gap_misses, u_tap.exact_gap));
+    end
     if (u_tap.exact_gap != 0) begin
-      $display("%0d scans left Run-Test/Idle after exactly %0d TCK cycles", u_tap.gaps_taken,
-               u_tap.exact_gap);
+      $display("%0d of %0d scans left Run-Test/Idle after exactly %0d TCK cycles",
+               u_tap.gaps_taken - u_tap.gap_misses, u_tap.gaps_taken, u_tap.exact_gap);
     end
     u_tap.set_gap(cycles);
   endfunction
