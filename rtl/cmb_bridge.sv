@@ -221,14 +221,17 @@ module cmb_bridge #(
   end
 
   // diagnostic snapshot, tck half
-  // a request dropped by an engine reset stays wanted and is raised again on the next link
+  // An Update-DR raises the request at once when the handshake is idle, and
+  // is kept wanted otherwise. A request dropped by an engine reset stays
+  // wanted and is raised again on the next link.
   logic diag_copy;
   logic diag_drop;
   logic diag_start;
 
-  assign diag_copy  = diag_req_q & diag_ack_sync & ready_sync;
-  assign diag_drop  = diag_req_q & ~ready_sync;
-  assign diag_start = link_up & ready_sync & diag_want_q & ~diag_req_q & ~diag_ack_sync;
+  assign diag_copy = diag_req_q & diag_ack_sync & ready_sync;
+  assign diag_drop = diag_req_q & ~ready_sync;
+  assign diag_start = link_up & ready_sync & (diag_want_q | diag_req_i) & ~diag_req_q &
+      ~diag_ack_sync;
 
   always_ff @(posedge tck_i or negedge trst_ni) begin
     if (!trst_ni) begin
@@ -236,8 +239,8 @@ module cmb_bridge #(
       diag_req_q <= 1'b0;
       diag_q <= '0;
     end else begin
-      if (diag_req_i || diag_drop) diag_want_q <= 1'b1;
-      else if (diag_start) diag_want_q <= 1'b0;
+      if (diag_start) diag_want_q <= 1'b0;
+      else if (diag_req_i || diag_drop) diag_want_q <= 1'b1;
 
       if (diag_copy || diag_drop) diag_req_q <= 1'b0;
       else if (diag_start) diag_req_q <= 1'b1;
@@ -246,8 +249,11 @@ module cmb_bridge #(
     end
   end
 
-  assign diag_pending_o = diag_want_q | diag_req_q;
-  assign diag_o = diag_q;
+  // A capture in the copy cycle takes the held word itself, which the
+  // acknowledge keeps stable, so a capture one Run-Test/Idle cycle after the
+  // requesting Update-DR gets the new snapshot at 50 MHz.
+  assign diag_pending_o = diag_want_q | (diag_req_q & ~diag_copy);
+  assign diag_o = diag_copy ? eng_diag_hold_q : diag_q;
 
   // target ready, set only once the tck half has seen it low
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1886,6 +1886,88 @@ module tb;
     ijtag_scan(1'b1, 1'b1, 1'b0, '0, '0, st, acc, dg);
   endtask
 
+  // Moves the clk_i grid so that a rising edge falls at the given time, by
+  // stretching one low phase. The time must be at least three clk_i periods away.
+  task automatic clk_align(input longint unsigned at);
+    longint unsigned fall;
+    longint unsigned period;
+    longint unsigned low;
+    @(posedge clk_i);
+    period = 2 * clk_half;
+    fall = $time + clk_half;
+    low = clk_half + (at - fall - clk_half) % period;
+    #1;
+    clk_half = int'(low);
+    @(negedge clk_i);
+    #1;
+    clk_half = int'(period / 2);
+  endtask
+
+  // the shortest readback: open diag, request, then capture after one
+  // run-test/idle cycle, with the request's update-dr at swept clk_i phases
+  longint unsigned diag_answer_max = 0;
+
+  task automatic test_diag_readback(input bit rated, input int sweep);
+    logic [STATUS_W-1:0] st;
+    logic [43:0] acc;
+    logic [DIAG_W-1:0] dg;
+    logic [DIAG_W-1:0] exp;
+    int polls;
+    longint unsigned phase;
+    longint unsigned update_at;
+    tap_setup();
+    ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+    for (int k = 0; k < sweep + 3; k++) begin
+      if (k < sweep) phase = longint'(k) * 2 * clk_half / sweep;
+      else phase = (k == sweep) ? 1 : (k == sweep + 1) ? 2 * clk_half - 1 : clk_half;
+      // the closing update of the last pass has requested the old word by now
+      tck_wait(8);
+      clk_wait(8);
+      t_capture = random_capture();
+      t_run_fails = 16'($urandom);
+      exp = {t_capture, t_run_fails};
+
+      // open diag; this update does not request
+      ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+
+      // the update-dr of the next scan requests
+      fork
+        begin
+          @(posedge u_access.update_dr);
+          update_at = $time + 2 * tck_half;
+          if (rated) clk_align(update_at + phase);
+          @(posedge u_access.u_bridge.eng_diag_ack_q);
+          if ($time - update_at > diag_answer_max) diag_answer_max = $time - update_at;
+        end
+      join_none
+      ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+
+      // capture at once; its own update requests again and closes diag
+      ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+      wait fork;
+      if (rated) begin
+        check(!st[11], $sformatf("diag pending clear at the next capture, phase %0d ps", phase));
+        check(dg == exp, $sformatf("next capture carries the requested snapshot, phase %0d ps",
+                                   phase));
+      end else if (!st[11]) begin
+        check(dg == exp, "diag pending clear only with the requested snapshot");
+      end else begin
+        polls = 0;
+        do begin
+          ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+          polls++;
+        end while (st[11] && polls < 100);
+        check(!st[11], "diag pending clears");
+        ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
+        ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
+        check(dg == exp, "diag snapshot after the pending one");
+      end
+    end
+    tck_wait(8);
+    clk_wait(8);
+    ijtag_scan(1'b1, 1'b1, 1'b0, '0, '0, st, acc, dg);
+  endtask
+
   // trst at many points after the update-dr of a write
   task automatic test_trst_sweep(input int points);
     logic [31:0] old_value;
@@ -2050,6 +2132,9 @@ module tb;
     // 50 MHz tck, 480 MHz clk
     note("tap_suite()");
     tap_suite();
+    note("test_diag_readback(1, 32)");
+    test_diag_readback(1'b1, 32);
+    note($sformatf("diag answer at most %0d ps after the requesting update-dr", diag_answer_max));
     note("test_trst_sweep(24)");
     test_trst_sweep(24);
     note("test_rst_sweep(12)");
@@ -2060,6 +2145,8 @@ module tb;
     set_ratio(100000, 2083);
     note("tap_suite()");
     tap_suite();
+    note("test_diag_readback(1, 8)");
+    test_diag_readback(1'b1, 8);
     note("test_trst_sweep(6)");
     test_trst_sweep(6);
 
@@ -2068,6 +2155,8 @@ module tb;
     set_ratio(20000, 41000);
     note("tap_suite()");
     tap_suite();
+    note("test_diag_readback(0, 4)");
+    test_diag_readback(1'b0, 4);
     note("test_trst_sweep(16)");
     test_trst_sweep(16);
     note("test_rst_sweep(9)");
@@ -2078,6 +2167,8 @@ module tb;
     set_ratio(20000, 17000);
     note("tap_suite()");
     tap_suite();
+    note("test_diag_readback(0, 4)");
+    test_diag_readback(1'b0, 4);
     note("test_trst_sweep(8)");
     test_trst_sweep(8);
     note("test_rst_sweep(6)");
