@@ -249,6 +249,14 @@ class Test:
         register file saw both in one cycle."""
         self.emit("ordchk", e, apb_first_reads, bridge_first_reads)
 
+    def window_order_check(self, e, m, window_word, collect_word, reads):
+        """Tell which of a background window write of (e, m) and a bridge COLLECT of
+        engine e went first: the write taken and its word kept by the collect, whose
+        HELD check leaves it, or the write refused with CMD_REJECT and the collect's
+        word written. The collect runs in both, with reads reads of engine e. Each
+        order seen is kept for eng_ask_sweep_end, as class 1 (window first) or 0."""
+        self.emit("winord", e, m, window_word & ones(32), collect_word & ones(32), reads)
+
     def trst_after_shift(self, delay_ps, width_ps=5000):
         """A TRST pulse delay_ps after the host TAP leaves its next shift state."""
         self.emit("trsttdo", delay_ps, width_ps)

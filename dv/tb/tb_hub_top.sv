@@ -1180,6 +1180,30 @@ module tb_hub_top;
           end
           if (meet_seen) meet_count++;
         end
+        "winord":
+        if (read_args(5)) begin
+          logic [31:0] word;
+          logic [31:0] event_bits;
+          bit read_err;
+          bit event_err;
+          int reads;
+          bit window_first;
+          reads = int'(eng_reads[int'(arg[0])]);
+          apb_transfer(1'b0, 16'h400 + 16'(32'h80 * arg[0] + 4 * arg[1]), '0, 4'h0, word, read_err);
+          apb_transfer(1'b0, 16'h014, '0, 4'h0, event_bits, event_err);
+          window_first = !bg_err;
+          $display("%0d: window write %s after %0d access cycles, word %h, EVENT %h, %0d reads", cycle,
+                   bg_err ? "refused" : "taken", bg_cycles, word, event_bits, reads);
+          if (read_err || event_err || reads != int'(arg[4]) || !event_bits[2]) begin
+            fail($sformatf("collect of engine %0d: %0d reads, EVENT %h", arg[0], reads,
+                           event_bits));
+          end else if (window_first && (word !== arg[2][31:0] || event_bits[9])) begin
+            fail($sformatf("window write taken, then word %h and EVENT %h", word, event_bits));
+          end else if (!window_first && (word !== arg[3][31:0] || !event_bits[9])) begin
+            fail($sformatf("window write refused, then word %h and EVENT %h", word, event_bits));
+          end
+          meet_classes[window_first] = 1'b1;
+        end
         "trsttdo": if (read_args(2)) trst_after_shift(int'(arg[0]), int'(arg[1]));
         "onceck":
         if (read_args(2)) begin
