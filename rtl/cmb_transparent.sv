@@ -142,13 +142,24 @@ module cmb_transparent #(
         end
 
         // one cycle for the mode to reach the collar before the start
+        // a stop before the start drops the pick as a stop before W1 drops the word
         ST_SELECT: begin
-          start_q <= 1'b1;
-          state_q <= ST_START;
+          if (stop_req) begin
+            sel_q   <= '0;
+            state_q <= ST_PICK;
+          end else begin
+            start_q <= 1'b1;
+            state_q <= ST_START;
+          end
         end
 
         ST_START: begin
-          state_q <= ST_RUN;
+          if (stop_req) begin
+            sel_q   <= '0;
+            state_q <= ST_PICK;
+          end else begin
+            state_q <= ST_RUN;
+          end
         end
 
         ST_RUN: begin
@@ -183,7 +194,7 @@ module cmb_transparent #(
     tt_start_o = '0;
     tt_stop_o  = '0;
     if (start_q) begin
-      tt_start_o[macro_q] = 1'b1;
+      tt_start_o[macro_q] = !stop_req;
     end
     if (state_q == ST_RUN) begin
       tt_stop_o[macro_q] = stop_req;
@@ -195,7 +206,7 @@ module cmb_transparent #(
   assign tt_last_o        = hi_q;
   assign active_o         = (state_q != ST_OFF);
   assign macro_o          = 5'(macro_q);
-  assign pass_start_o     = start_q;
+  assign pass_start_o     = start_q && !stop_req;
   assign word_o           = word_q;
   assign target_pending_o = target_pending_q;
 
@@ -271,6 +282,15 @@ module cmb_transparent #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(macro_q) < int'(NH));
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.fail |-> fail_evt_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) target_pending_o |-> $past(run_en));
+
+  // no start under a stop, and a block stops the word in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tt_start_o & block_i) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tt_start_o != '0 |-> !stop_req);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_start_o == (tt_start_o != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sel_o & ~tt_idle_i & block_i & ~tt_stop_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {ST_SELECT, ST_START} && stop_req |=> state_q == ST_PICK && sel_o == '0);
 `endif
 
 endmodule

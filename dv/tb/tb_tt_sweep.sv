@@ -183,8 +183,9 @@ module tb_tt_sweep (
 
   logic [WIDTH-1:0] contents[NH][DEPTH];
 
-  // macro of each pass end, in order
+  // macro of each pass end and of each word start, in order
   int pass_macros[$];
+  int starts[$];
   int cycle;
   logic [AW-1:0] lo_seen = '0;
 
@@ -192,6 +193,11 @@ module tb_tt_sweep (
     if (rst_n) begin
       cycle++;
       if (pass_evt) pass_macros.push_back(int'(macro));
+      for (int m = 0; m < int'(NH); m++) begin
+        if (tt_start[m]) starts.push_back(m);
+      end
+      if ((tt_start & block) != '0) fail($sformatf("word started on blocked macros %b", tt_start));
+      if (tt_start != '0 && !sweep) fail("word started with SWEEP clear");
       if (!$onehot0(sel)) fail("more than one collar in transparent mode");
       if (active && sel == '0 && lo == lo_seen && word != lo) begin
         fail($sformatf("word %0d shown between macros, expected the first word %0d", word, lo));
@@ -324,6 +330,64 @@ module tb_tt_sweep (
     wait_passes(2);
     expect_order("macro 3 blocked during its pass", '{0, 1});
     block = '0;
+
+    // a block that arrives after the pick, before the start, in either cycle
+    for (int late = 0; late < 2; late++) begin
+      while (!sel[1]) cycles(1);
+      cycles(late);
+      foreach (passes[m]) counts_before[m] = int'(passes[m]);
+      pass_macros.delete();
+      starts.delete();
+      block = 4'b0010;
+      wait_passes(2);
+      expect_order($sformatf("macro 1 blocked %0d cycles after its pick", late), '{2, 3});
+      if (starts.size() < 2 || starts[0] != 2) begin
+        fail($sformatf("first start after the block on macro %0d, expected 2",
+                       starts.size() ? starts[0] : -1));
+      end
+      if (int'(passes[1]) != counts_before[1]) fail("pass of macro 1 counted under its block");
+      pass_macros.delete();
+      block = '0;
+      wait_passes(3);
+      expect_order("macro 1 after its block", '{0, 1, 2});
+    end
+
+    // TARGET_GO after the pick, seen in either cycle before the start
+    for (int late = 0; late < 2; late++) begin
+      while (!sel[0]) cycles(1);
+      while (sel[0]) cycles(1);
+      cycles(late);
+      foreach (passes[m]) counts_before[m] = int'(passes[m]);
+      pass_macros.delete();
+      starts.delete();
+      target    = 5'd3;
+      target_go = 1'b1;
+      cycles(1);
+      target_go = 1'b0;
+      wait_passes(3);
+      expect_order($sformatf("TARGET_GO to macro 3 %0d cycles after the pick of macro 1", late),
+                   '{3, 0, 1});
+      if (starts.size() < 2 || starts[0] != 3) begin
+        fail($sformatf("first start after TARGET_GO on macro %0d, expected 3",
+                       starts.size() ? starts[0] : -1));
+      end
+      if (int'(passes[1]) != counts_before[1] + 1) fail("dropped pick of macro 1 was counted");
+    end
+
+    // SWEEP cleared after the pick, before the start
+    for (int late = 0; late < 2; late++) begin
+      while (!sel[2]) cycles(1);
+      cycles(late);
+      starts.delete();
+      sweep = 1'b0;
+      cycles(6);
+      if (active || sel != '0) fail("tester active after SWEEP was cleared before the start");
+      if (starts.size() != 0) fail($sformatf("%0d starts after SWEEP was cleared", starts.size()));
+      pass_macros.delete();
+      sweep = 1'b1;
+      wait_passes(2);
+      expect_order($sformatf("sweep again after a clear %0d cycles after the pick", late), '{2, 3});
+    end
 
     // a narrower range starts every pass at its first word
     lo = AW'(2);
