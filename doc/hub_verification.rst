@@ -67,7 +67,9 @@ with ``cmb_top`` and its own TAP on port 0.
                                      wait states, ``PSLVERR`` on chosen offsets and ``pready_o`` low
                                      in reset, and a fuse-port requester that loads the 24 macros
                                      as the memory BIST does and records each answer and its
-                                     latency
+                                     latency, and that also places single requests of any macro
+                                     index, a set number of cycles after a read of a chosen offset
+                                     or after a command, held high across an engine reset
    ``cmb_hub_fuse_array``            program by OR, with bits that never blow, extra bits that
                                      blow, read and program errors by word and count, random
                                      latencies, and an image frozen after a set number of program
@@ -169,6 +171,15 @@ the small one.
                                  ``hub_regs_periodic_status``         PERIODIC and CMD 1 in a periodic collect,
                                                                       PERIODIC clear in a COLLECT from ``CTRL``
                                  ``hub_regs_window_write_bound``      store window writes while every engine loads
+                                 ``hub_regs_bridge_refusals``         the refusal rules through the bridge: writes to
+                                                                      read-only registers, ``CTRL`` values, commands
+                                                                      and window accesses during a collect and a
+                                                                      RELOAD
+                                 ``hub_regs_apb_bridge_meet``         an APB COLLECT walked over a bridge ABORT one
+                                                                      cycle a step, one step meeting it
+                                 ``hub_regs_window_behind_bridge``    an APB window write walked over a bridge
+                                                                      COLLECT one cycle a step while the other
+                                                                      engines load
    9     resets                  ``hub_reset_rst_mid_traffic``        ``rst_ni`` during a collect and an APB
                                                                       transfer, accesses in the first cycle after
                                  ``hub_reset_trst_mid_traffic``       ``trst_ni`` during a collect and a scan
@@ -176,6 +187,13 @@ the small one.
                                                                       during a pass-through
                                  ``hub_reset_during_program``         ``rst_ni`` after each program step, then the
                                                                       load and a PROGRAM over the cut pair
+                                 ``hub_reset_during_load``            ``rst_ni`` in the store clear and the fuse
+                                                                      reads of the load and during a RELOAD, with
+                                                                      the engines' requests waiting
+                                 ``hub_reset_trst_bridge``            a TRST pulse walked over a bridge COLLECT,
+                                                                      APB reads across the release of ``trst_ni``
+                                 ``hub_reset_engine_first_cycle``     a fuse request held across an engine reset,
+                                                                      taken in the first cycle after it
    10    random                  ``hub_random_traffic_default``,      random transactions of every kind against the
                                  ``hub_random_traffic_small``         model on fixed seeds
                                  ``hub_random_faults_default``,       the same with fuse faults and store parity
@@ -193,6 +211,13 @@ the small one.
                                                                       traffic of every kind
                                  ``hub_xcheck_random_start``          every register at its reset value after a
                                                                       start from random flop values
+   15    fuse ports              ``hub_serve_macro_range``            requests for macros 24 to 31, answered with
+                                                                      ``fuse_err`` in the next cycle and no flag
+                                                                      changed
+                                 ``hub_serve_collect_meet``           a fuse request walked over the collector's
+                                                                      write of its word one cycle a step
+                                 ``hub_serve_window_meet``            a fuse request walked over a store window
+                                                                      write of its word one cycle a step
    ===== ======================= ==================================== ==============================================
 
 The JTAG and hierarchy cases run on ``dv/tb/tb_hub_jtag.sv``, the latter
@@ -213,6 +238,32 @@ held low across the edge that would link a port (``hub_jtag_refused_held``,
 listed as a known failure), and the cover cases ``hub_cover_collect_abort``,
 ``hub_cover_collect_periodic_wait`` and ``hub_cover_event_clear_raise`` aim
 at three cover points.
+
+Several cases walk two requests over each other one step at a time, because
+the specification gives the order of requests that meet in one cycle but not
+the cycle in which a fuse request or a bridge access reaches the store or the
+register file. In ``hub_serve_collect_meet`` and ``hub_serve_window_meet``
+each step's answer must be the word from before or after the write, whole,
+and the outcomes must follow each other in time order. The step whose store
+read comes last before the write must end with HELD set, and a new word
+must end with HELD clear. A window write also sets HELD itself, so every step
+with the old word ends with HELD set there. ``hub_regs_apb_bridge_meet`` tells
+the order of each step from engine 0's reads: one when the COLLECT is taken
+first and the ABORT then ends it after the ``STATUS`` read, and 49 when the
+ABORT comes first and is ignored. An APB access served first must answer with
+its one wait state. The testbench reads the register file's request lines to
+find the step in which the two met, and that step must have been served APB
+first. In ``hub_regs_window_behind_bridge`` a window write taken first keeps
+its word, which the COLLECT after it leaves because the write set HELD, and a
+window write after the COLLECT is refused with ``CMD_REJECT``. Both orders
+must be seen. ``hub_reset_trst_bridge`` accepts a COLLECT that ran once or not
+at all in each step and needs at least one that ran.
+
+The capture of the access segment holds the address of the last launched
+access, which the specification leaves open until the first access after the
+TAP's reset has been launched. The testbench therefore does not check the
+scan path for unknown bits during the scan that launches that first access
+(``bridge_first_launch`` in the stimulus helpers).
 
 Budgets
 -------
@@ -292,8 +343,8 @@ Each of the following must be seen in a passing suite.
                               mask
    ``serve_parity``           a fuse answer with ``fuse_err`` for a parity error           ``hub_collect_parity_held``
    ``serve_drop``             a fuse answer dropped for an engine reset                    ``hub_reset_engine_mid_traffic``
-   ``serve_macro_range``      a fuse request for macro 24 or more                          none
-   ``serve_collect_meet``     a collect write and a fuse request on one store word         none
+   ``serve_macro_range``      a fuse request for macro 24 or more                          ``hub_serve_macro_range``
+   ``serve_collect_meet``     a collect write and a fuse request on one store word         ``hub_serve_collect_meet``
    ``collect_skip_ready``     a collect skip for MEM_READY clear                           ``hub_collect_field_repairs``
    ``collect_skip_pending``   a collect skip for PENDING                                   ``hub_collect_field_repairs``
    ``collect_skip_held``      a collect skip for HELD                                      ``hub_random_faults_small``
@@ -305,25 +356,38 @@ Each of the following must be seen in a passing suite.
    ``window_clean``           a window write that leaves DIRTY clear                       ``hub_regs_restore_one_repair``
    ``window_parity``          a window read and a window write of a word with a parity     ``hub_regs_events_irq``
                               error
-   ``refuse_rule``            each refusal rule, over APB and through the bridge           none
-   ``meet_apb_bridge``        an APB and a bridge access in one cycle                      none
+   ``refuse_rule``            each refusal rule, over APB and through the bridge           ``hub_regs_refusals`` (APB),
+                                                                                           ``hub_regs_bridge_refusals``
+                                                                                           (bridge)
+   ``meet_apb_bridge``        an APB and a bridge access in one cycle                      ``hub_regs_apb_bridge_meet``
    ``event_clear_raise``      an event raised in the cycle of the write that clears it     ``hub_cover_event_clear_raise``
-   ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    none
-                              a pass-through, ``trst_ni`` during a bridge access
-   ``first_access``           an access in the first cycle after each reset                none
+   ``reset_each``             ``rst_ni`` during the load, a PROGRAM step, a collect and    ``hub_reset_during_load``
+                              a pass-through, ``trst_ni`` during a bridge access           (load),
+                                                                                           ``hub_reset_during_program``
+                                                                                           (PROGRAM step),
+                                                                                           ``hub_reset_rst_mid_traffic``
+                                                                                           (collect, pass-through),
+                                                                                           ``hub_reset_trst_bridge``
+                                                                                           (``trst_ni``)
+   ``first_access``           an access in the first cycle after each reset                ``hub_reset_rst_mid_traffic``
+                                                                                           (``rst_ni``),
+                                                                                           ``hub_reset_trst_bridge``
+                                                                                           (``trst_ni``),
+                                                                                           ``hub_reset_engine_first_cycle``
+                                                                                           (engine reset)
    ========================== ============================================================ ===================================
 
 Each point is recorded by a cover property of ``dv/tb/cmb_hub_cover.sv``, which is bound
 into every ``cmb_hub_top`` of the top-level and JTAG testbenches, and ``make coverage``
 fails when a point is not hit. A point whose parts come from different cases has a
 property for each part. The case column names passing cases that hit the point in the
-coverage run, and a point marked none was hit by no passing case.
+coverage run, and for a point in parts the part that each case hits.
 
 Review cases
 ------------
 
-The design review of the hub raised five cases, each covered by the cases
-named here.
+The design review of the hub raised the following cases, each covered by the
+cases named here.
 
 .. table::
 
@@ -341,6 +405,11 @@ named here.
           PROGRAM, and a window restore during periodic collects           ``hub_collect_restore_periodic``
    HR-05  a restore of an unchanged image plus one field repair, then      ``hub_regs_restore_one_repair``,
           PROGRAM appends one record                                       ``hub_program_restore_image``
+   HR-08  a collector write and a window write landing between a fuse      ``hub_serve_collect_meet``,
+          answer's store read and its HELD update                          ``hub_serve_window_meet``
+   HR-12  a bridge command arriving while an APB window write waits for    ``hub_regs_window_behind_bridge``
+          the store
+   HR-13  an ABORT and a COLLECT of the two ports in one cycle             ``hub_regs_apb_bridge_meet``
    ====== ================================================================ ==================================
 
 Proofs
