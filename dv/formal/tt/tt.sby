@@ -1,9 +1,11 @@
 [tasks]
-safety
-bound_clean
-bound_aborts
-cover
-cover_clean
+safety: word
+bound_clean: word
+bound_aborts: word
+cover: word
+cover_clean: word
+sweep: tester
+sweep_cover: tester
 
 [options]
 safety: mode prove
@@ -16,6 +18,10 @@ cover: mode cover
 cover: depth 60
 cover_clean: mode cover
 cover_clean: depth 24
+sweep: mode prove
+sweep: depth 12
+sweep_cover: mode cover
+sweep_cover: depth 16
 
 [engines]
 safety: smtbmc yices
@@ -23,6 +29,8 @@ bound_clean: smtbmc yices
 bound_aborts: smtbmc yices
 cover: smtbmc bitwuzla
 cover_clean: smtbmc bitwuzla
+sweep: smtbmc yices
+sweep_cover: smtbmc yices
 
 [script]
 # SYNTHESIS keeps the RTL's concurrent assertions out, because read_slang drops them without a word
@@ -31,7 +39,10 @@ bound_clean: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=2 cmb_p
 bound_aborts: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=1 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
 cover: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=1 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
 cover_clean: read_slang -D SYNTHESIS -D FORMAL --top fv_tt -G BOUND_MODE=2 cmb_pkg.sv cmb_spare_rows.sv cmb_steer.sv cmb_check.sv cmb_tt_word.sv cmb_collar_core.sv cmb_collar_2p.sv fv_tt.sv
-prep -top fv_tt
+sweep: read_slang -D SYNTHESIS -D FORMAL --top fv_sweep cmb_pkg.sv cmb_transparent.sv fv_sweep.sv
+sweep_cover: read_slang -D SYNTHESIS -D FORMAL --top fv_sweep cmb_pkg.sv cmb_transparent.sv fv_sweep.sv
+word: prep -top fv_tt
+tester: prep -top fv_sweep
 
 [files]
 ../../../rtl/cmb_pkg.sv
@@ -42,3 +53,5 @@ prep -top fv_tt
 ../../../rtl/cmb_collar_core.sv
 ../../../rtl/cmb_collar_2p.sv
 fv_tt.sv
+../../../rtl/cmb_transparent.sv
+fv_sweep.sv
