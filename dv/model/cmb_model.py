@@ -277,20 +277,6 @@ def fuse_check(word, err, depth, width):
     return accepted, dropped
 
 
-def repair_check_mask(fuse_word, err):
-    """Bits of REPAIR that the specification fixes: the valid bits always,
-    the fields of the entries that were accepted."""
-    mask = 1 << 31 | 1 << 19 | 1 << 7
-    if not err:
-        if fuse_word >> 31 & 1:
-            mask |= 0x7FF << 20
-        if fuse_word >> 19 & 1:
-            mask |= 0x7FF << 8
-        if fuse_word >> 7 & 1:
-            mask |= 0x7F
-    return mask
-
-
 # one macro with its collar path
 
 class Macro:
@@ -658,7 +644,6 @@ class Model:
         self.origin_maybe = [0] * n     # ORIGIN bits the specification leaves open
         self.pending_repair = [None] * n
         self.reanalyze_first = [False] * n
-        self.repair_exact = [False] * n
         self.release_waiting = False
         self.repairing = False
         self.spare_tested = [set() for _ in range(n)]
@@ -910,7 +895,6 @@ class Model:
     def _set_repair(self, m, state):
         # the cells keep their contents, and reads follow the new remap
         self.macros[m].repair = Repair.from_word(state.word())
-        self.repair_exact[m] = True
 
     def _drop_pending(self, m):
         self.pending_repair[m] = None
@@ -970,7 +954,7 @@ class Model:
             stop_fail = fails[skip]
             result.stopped = True
             result.capture = stop_fail
-            result.run_fails = skip + 1
+            result.run_fails = min(skip + 1, 65535)
             for m in macros:
                 low = sum(1 for f in per_macro[m] if f.seq <= stop_fail.seq)
                 high = len(per_macro[m])
@@ -1416,9 +1400,6 @@ class Model:
         else:
             m = (addr - REPAIR0) >> 2
             value = self.macros[m].repair.word()
-            word, err = self.fuse_words[m]
-            if not self.repair_exact[m]:
-                care = repair_check_mask(word, err)
             if m in self.repair_unknown:
                 care = 0
         return Expect(value & care, care, 0)
@@ -1511,7 +1492,7 @@ class Model:
                                         (state.col_valid, state.col))):
                 if before != after:
                     self.origin[m] |= bit
-            self._set_repair(m, Repair.from_word(data))
+            self._set_repair(m, state)
             self._drop_pending(m)
             return 0
         if addr == TT_CTRL:
