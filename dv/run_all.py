@@ -7,26 +7,102 @@ import shlex
 import subprocess
 import sys
 import time
+import typing
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 CLOSING = re.compile(r"(\d+) passed, (\d+) failed")
-VERDICT = re.compile(r"^(PASS|FAIL) (\S+?)(?::| \(|$)")
+VERDICT = re.compile(r"^(PASS|FAIL|KNOWN) (\S+?)(?::| \(|$)")
+SIMULATORS = ("sim", "verilator", "both")
 # The hub's Verilator top-level runs are made by coverage, as the memory BIST's are, so the
 # skip name of the latter leaves them out too.
 SKIP_WITH = {"top verilator": ["hub verilator", "hub jtag verilator"]}
 
 
+class KnownFailure(typing.NamedTuple):
+    line: int
+    test: str
+    sim: str
+    pattern: typing.Pattern
+    reason: str
+
+    def lists(self, test, sim):
+        return self.test == test and sim in SIMULATORS[:2] and self.sim in (sim, "both")
+
+
 def known_failures():
-    names = {}
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    names[name] = reason.strip()
-    return names
+    """The entries of the known-failure list. A line that cannot be read ends the run."""
+    entries = []
+    if not os.path.exists(KNOWN):
+        return entries
+    with open(KNOWN) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = [p.strip() for p in re.split(r"\s\|\s", text, maxsplit=3)]
+            where = f"{os.path.relpath(KNOWN, ROOT)}:{number}"
+            if len(parts) != 4 or not all(parts) or parts[1] not in SIMULATORS:
+                sys.exit(f"{where}: expected 'test | sim, verilator or both | message pattern "
+                         f"| reason'")
+            try:
+                pattern = re.compile(parts[2])
+            except re.error as error:
+                sys.exit(f"{where}: pattern {parts[2]!r}: {error}")
+            # an entry excuses one failure, never any message
+            if pattern.search(""):
+                sys.exit(f"{where}: pattern {parts[2]!r} matches an empty message")
+            entries.append(KnownFailure(number, parts[0], parts[1], pattern, parts[3]))
+    return entries
+
+
+def excusing(entries, test, sim, message):
+    """The entry that excuses this failure of test in sim, or None."""
+    for entry in entries:
+        if entry.lists(test, sim) and entry.pattern.search(message):
+            return entry
+    return None
+
+
+def judge(entries, sim, test, verdict, took=None):
+    """The kind of a test's outcome (PASS, KNOWN or FAIL) and the lines to print for it."""
+    when = "" if took is None else f" ({took:.0f} s)"
+    listed = [e for e in entries if e.lists(test, sim)]
+    if verdict == "PASS":
+        return "PASS", [f"PASS {test}{when}"] + [listed_pass(e, sim) for e in listed]
+    message = verdict[6:] if verdict.startswith("FAIL: ") else verdict
+    entry = excusing(entries, test, sim, message)
+    if entry:
+        return "KNOWN", [f"KNOWN {test}{when}: {message} [{entry.reason}]"]
+    return "FAIL", [f"FAIL {test}{when}: {message}"] + [not_excused(e) for e in listed]
+
+
+def listed_pass(entry, sim):
+    return (f"LISTED {entry.test} passes in {sim}, remove line {entry.line} of "
+            f"{os.path.relpath(KNOWN, ROOT)}")
+
+
+def not_excused(entry):
+    return (f"  not excused by line {entry.line} of {os.path.relpath(KNOWN, ROOT)} "
+            f"({entry.sim}, {entry.pattern.pattern!r})")
+
+
+def judge_line(entries, sim, line):
+    """A runner's result line as (kind, test, lines to print), or None for another line.
+    A FAIL line that an entry excuses becomes KNOWN, for runners that do not read the list."""
+    match = VERDICT.match(line)
+    if not match:
+        return None
+    kind, test = match.group(1), match.group(2)
+    if kind == "PASS":
+        return kind, test, [listed_pass(e, sim) for e in entries if e.lists(test, sim)]
+    if kind == "FAIL":
+        message = line.split(": ", 1)[1] if ": " in line else ""
+        entry = excusing(entries, test, sim, message)
+        if entry:
+            return "KNOWN", test, [f"KNOWN {line[5:]} [{entry.reason}]"]
+        return kind, test, [line] + [not_excused(e) for e in entries if e.lists(test, sim)]
+    return kind, test, [line]
 
 
 def suites(args):
@@ -80,6 +156,13 @@ def suites(args):
     ]
 
 
+def suite_simulator(name):
+    """The simulator a suite runs in, as the known-failure list names it; the models run none."""
+    if name.endswith(" model"):
+        return None
+    return "sim" if name.endswith(" sim") or name == "bira maps" else "verilator"
+
+
 def run_suite(name, cmd, log):
     start = time.time()
     with open(log, "w") as handle:
@@ -111,11 +194,14 @@ def main():
         for suite in [name.replace("_", " ")] + SKIP_WITH.get(name.replace("_", " "), []):
             if suite not in skipped:
                 skipped.append(suite)
-    chosen = [s for s in suites(args)
-              if (not args.only or s[0] in args.only) and s[0] not in skipped]
+    only = [name.replace("_", " ") for name in args.only]
+    chosen = [s for s in suites(args) if (not only or s[0] in only) and s[0] not in skipped]
+    if not chosen:
+        print("run_all: no suite left to run")
+        return 1
     for name in skipped:
         print(f"== {name}: left out on request")
-    passed = failed = expected = 0
+    passed = failed = expected = listed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(chosen)) as pool:
         futures = []
         for name, cmd in chosen:
@@ -126,17 +212,18 @@ def main():
             print(f"== {name} ({took:.0f} s)")
             counted = False
             for line in text.splitlines():
-                match = VERDICT.match(line)
-                if match:
-                    tag = match.group(2)
-                    if match.group(1) == "PASS":
+                judged = judge_line(known, suite_simulator(name), line)
+                if judged:
+                    kind, _, lines = judged
+                    if kind == "PASS":
                         passed += 1
-                    elif tag in known:
+                        listed += len(lines)
+                    elif kind == "KNOWN":
                         expected += 1
-                        print(f"KNOWN {line}  [{known[tag]}]")
                     else:
                         failed += 1
-                        print(line)
+                    if lines:
+                        print("\n".join(lines))
                     counted = True
                 elif re.search(r"agreement|requirement|disagree|^MEASURE |^AGREE ", line):
                     print(line)
@@ -158,6 +245,8 @@ def main():
                 print("\n".join(text.splitlines()[-15:]))
     if expected:
         print(f"known failures, listed in the README: {expected}")
+    if listed:
+        print(f"listed known failures that passed: {listed}, remove their entries")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -14,10 +14,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import cmb_hub_scan as hs  # noqa: E402
+from run_all import judge, known_failures  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "hub")
 PREFIXES = ("hub_jtag_", "hub_system_")
-KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 
 # bench: file list, top, defines
 BENCHES = {
@@ -54,18 +54,6 @@ def flow_template():
     if result.returncode != 0 or not result.stdout.strip():
         return ""
     return result.stdout.strip() + " {plusargs}"
-
-
-def known_failures():
-    names = {}
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    names[name] = reason.strip()
-    return names
 
 
 def case_names(selected):
@@ -192,19 +180,15 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for name, verdict, took in pool.map(lambda c: run_one(args, c, binaries), cases):
             results.append((name, verdict, took))
-            if verdict == "PASS":
-                print(f"PASS {name} ({took:.0f} s)", flush=True)
-            elif name in known:
-                print(f"KNOWN {name} ({took:.0f} s): {verdict[6:]} [{known[name]}]", flush=True)
-            else:
-                print(f"FAIL {name} ({took:.0f} s): {verdict[6:]}", flush=True)
+            print("\n".join(judge(known, args.sim, name, verdict, took)[1]), flush=True)
 
     for name, verdict, _ in results:
         if verdict.startswith(("FAIL: vectors", "FAIL: Verilator", "FAIL: no simulator")):
-            print(f"FAIL {name}: {verdict[6:]}")
-    passed = sum(1 for r in results if r[1] == "PASS")
-    known_seen = sum(1 for r in results if r[1] != "PASS" and r[0] in known)
-    failed = len(results) - passed - known_seen
+            print("\n".join(judge(known, args.sim, name, verdict)[1]))
+    kinds = [judge(known, args.sim, r[0], r[1])[0] for r in results]
+    passed = kinds.count("PASS")
+    known_seen = kinds.count("KNOWN")
+    failed = kinds.count("FAIL")
     if known_seen:
         print(f"{known_seen} known failures")
     print(f"{passed} passed, {failed} failed")

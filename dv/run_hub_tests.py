@@ -13,9 +13,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import cmb_hub_stim  # noqa: E402
+from run_all import judge, known_failures  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "hub")
-KNOWN = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 TOP = "tb_hub_top"
 DEFINES = {"default": [], "small": ["+define+HUB_SMALL"]}
 RESULT = re.compile(r"^TEST (\S+) (PASS|FAIL.*)$", re.M)
@@ -43,18 +43,6 @@ def parse_args():
     parser.add_argument("--seed", type=int, default=None,
                         help="simulator seed of every case instead of its own")
     return parser.parse_args()
-
-
-def known_failures():
-    names = {}
-    if os.path.exists(KNOWN):
-        with open(KNOWN) as handle:
-            for line in handle:
-                line = line.split("#", 1)[0].strip()
-                if line:
-                    name, _, reason = line.partition(" ")
-                    names[name] = reason.strip()
-    return names
 
 
 def case_names(selected):
@@ -178,19 +166,15 @@ def main():
             name, verdict, took = outcome[:3]
             if outcome[3]:
                 print(outcome[3], flush=True)
-            if verdict == "PASS":
-                print(f"PASS {name} ({took:.0f} s)", flush=True)
-            elif name in known:
-                print(f"KNOWN {name} ({took:.0f} s): {verdict[6:]} [{known[name]}]", flush=True)
-            else:
-                print(f"FAIL {name} ({took:.0f} s): {verdict[6:]}", flush=True)
+            print("\n".join(judge(known, args.sim, name, verdict, took)[1]), flush=True)
 
     for name, verdict, _, _ in results:
         if verdict.startswith("FAIL: stimulus") or verdict.startswith("FAIL: Verilator"):
-            print(f"FAIL {name}: {verdict[6:]}")
-    passed = sum(1 for r in results if r[1] == "PASS")
-    known_seen = sum(1 for r in results if r[1] != "PASS" and r[0] in known)
-    failed = len(results) - passed - known_seen
+            print("\n".join(judge(known, args.sim, name, verdict)[1]))
+    kinds = [judge(known, args.sim, r[0], r[1])[0] for r in results]
+    passed = kinds.count("PASS")
+    known_seen = kinds.count("KNOWN")
+    failed = kinds.count("FAIL")
     if known_seen:
         print(f"{known_seen} known failures")
     print(f"{passed} passed, {failed} failed")

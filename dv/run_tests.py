@@ -13,6 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import cmb_stim  # noqa: E402
+from run_all import judge, known_failures  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
 FILELIST = os.path.join("dv", "tb", "tb_top.f")
@@ -126,6 +127,7 @@ def run_one(args, test, binaries):
 def main():
     args = parse_args()
     os.makedirs(args.build, exist_ok=True)
+    known = known_failures()
     results = []
     tests = []
     for name in case_names(args.tests):
@@ -147,14 +149,17 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for outcome in pool.map(lambda t: run_one(args, t, binaries), tests):
             results.append(outcome)
-            print(f"{outcome[1].split(':')[0]:4} {outcome[0]} ({outcome[2]:.0f} s)"
-                  + ("" if outcome[1] == "PASS" else ": " + outcome[1][6:]), flush=True)
+            print("\n".join(judge(known, args.sim, *outcome)[1]), flush=True)
 
     for name, verdict, _ in results:
         if verdict.startswith("FAIL: stimulus") or verdict.startswith("FAIL: Verilator"):
-            print(f"FAIL {name}: {verdict[6:]}")
-    passed = sum(1 for r in results if r[1] == "PASS")
-    failed = len(results) - passed
+            print("\n".join(judge(known, args.sim, name, verdict)[1]))
+    kinds = [judge(known, args.sim, r[0], r[1])[0] for r in results]
+    passed = kinds.count("PASS")
+    known_seen = kinds.count("KNOWN")
+    failed = kinds.count("FAIL")
+    if known_seen:
+        print(f"{known_seen} known failures")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
 
