@@ -62,10 +62,13 @@ model:
 mutants:
 	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TB)' --elab '$(SIM_ELAB)' --equiv '$(EQUIV_RTL)' --build $(BUILD)/mutants --jobs $(JOBS)
 
+# each block is measured even when an earlier one misses, and any miss fails the step
 coverage:
-	$(PYTHON) dv/run_coverage.py --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS)
-	$(PYTHON) dv/run_coverage.py --block lbist --strict --verilator $(VERILATOR) --build $(BUILD)/coverage_lbist --jobs $(JOBS)
-	$(PYTHON) dv/run_coverage.py --block hub --verilator $(VERILATOR) --build $(BUILD)/coverage_hub --jobs $(JOBS)
+	status=0; \
+	$(PYTHON) dv/run_coverage.py --block mbist --strict --verilator $(VERILATOR) --build $(BUILD)/coverage --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/run_coverage.py --block lbist --strict --verilator $(VERILATOR) --build $(BUILD)/coverage_lbist --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/run_coverage.py --block hub --strict --verilator $(VERILATOR) --build $(BUILD)/coverage_hub --jobs $(JOBS) || status=1; \
+	exit $$status
 
 # synthesized small top: equivalence, the small top-level tests and the reset from X (outside CI)
 .PHONY: netlist

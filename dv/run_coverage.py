@@ -14,8 +14,9 @@ from collections import defaultdict
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_all import CLOSING, VERDICT, known_failures  # noqa: E402
+from run_all import CLOSING, judge, judge_line, known_failures  # noqa: E402
 WAIVERS = os.path.join(ROOT, "dv", "coverage_waivers.txt")
+MISSES = os.path.join(ROOT, "dv", "tests", "known_cover_misses.txt")
 RTL = "rtl/"
 
 # per block: its own RTL files, cover points and test plan; the library units it
@@ -58,7 +59,8 @@ def parse_args():
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
     parser.add_argument("--uncovered", type=int, default=25, help="uncovered areas to list")
     parser.add_argument("--strict", action="store_true",
-                        help="fail on a missed target or a cover point not hit")
+                        help="fail on a missed target, on a cover point not hit that is not "
+                             "accepted as missed, and on an accepted miss that is hit")
     parser.add_argument("--reuse", action="store_true",
                         help="report on the data already in the build folder, run nothing")
     parser.add_argument("--block", choices=sorted(BLOCKS), default="mbist",
@@ -110,13 +112,13 @@ def run_hub_scan(args, names, build):
         for name, verdict, took in pool.map(lambda c: scan_runner.run_one(options, c, binaries),
                                             cases):
             results.append((name, verdict))
-            print(f"{'PASS' if verdict == 'PASS' else 'FAIL'} {name} ({took:.0f} s)"
-                  f"{'' if verdict == 'PASS' else ': ' + verdict[6:]}", flush=True)
+            print("\n".join(judge(known, "verilator", name, verdict, took)[1]), flush=True)
     for name, verdict in results:
         if verdict.startswith(("FAIL: vectors", "FAIL: Verilator")):
-            print(f"FAIL {name}: {verdict[6:]}")
-    passed = sum(1 for _, v in results if v == "PASS")
-    failed = sum(1 for n, v in results if v != "PASS" and n not in known)
+            print("\n".join(judge(known, "verilator", name, verdict)[1]))
+    kinds = [judge(known, "verilator", name, verdict)[0] for name, verdict in results]
+    passed = kinds.count("PASS")
+    failed = kinds.count("FAIL")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
 
@@ -159,12 +161,14 @@ def run_suites(args):
             text = handle.read()
         bad = []
         for line in text.splitlines():
-            match = VERDICT.match(line)
-            if match and match.group(1) == "FAIL":
-                tag = "KNOWN" if match.group(2) in known else "FAIL"
-                print(f"  {tag} {line[5:]}")
-                if tag == "FAIL":
-                    bad.append(line)
+            judged = judge_line(known, "verilator", line)
+            if judged is None:
+                continue
+            kind, _, lines = judged
+            for shown in lines:
+                print(f"  {shown}")
+            if kind == "FAIL":
+                bad.append(line)
         print(f"{name}: exit {code} in {time.time() - start:.0f} s, log {log}")
         # listed known failures do not fail the run, anything else that went wrong does
         if bad or (code != 0 and not CLOSING.search(text)):
@@ -458,7 +462,8 @@ def report_hub_covers(points):
     stray = sorted(l for l in set(labels) if l.split("__")[0] not in names)
     if stray:
         raise CoverageError(f"cover properties not in the plan: {' '.join(stray)}")
-    missed = []
+    missed, hit = [], []
+    points_missed = 0
     print("\ncover points of the test plan")
     for name in names:
         # a point seen across cases has a property for each part, name__part
@@ -466,21 +471,25 @@ def report_hub_covers(points):
         if not mine:
             print(f"    MISSED {name}: no cover property written")
             missed.append(name)
+            points_missed += 1
             continue
         point_missed = False
         for label in mine:
             if label not in counts:
                 print(f"    MISSED {label}: not elaborated in any run")
+                missed.append(label)
                 point_missed = True
             elif counts[label] == 0:
                 print(f"    MISSED {label}")
+                missed.append(label)
                 point_missed = True
             else:
                 print(f"    hit    {label} ({counts[label]})")
-        if point_missed:
-            missed.append(name)
-    print(f"cover points hit: {len(names) - len(missed)} of {len(names)}, MISSED {len(missed)}")
-    return missed
+                hit.append(label)
+        points_missed += point_missed
+    print(f"cover points hit: {len(names) - points_missed} of {len(names)}, "
+          f"MISSED {points_missed}")
+    return missed, hit
 
 
 def report_covers(points, block):
@@ -501,13 +510,14 @@ def report_covers(points, block):
     if unknown:
         raise CoverageError(f"cover data names unknown cover points: {' '.join(unknown)}")
     bullets = plan_bullets(BLOCKS[block]["plan"])
-    missed = []
+    missed, hit_labels = [], []
     hit_total = 0
     print("\ncover points of the test plan")
     for index, bullet in enumerate(bullets, 1):
         mine = [l for l in dict.fromkeys(labels) if int(l[1:3]) == index]
         hit = [l for l in mine if counts.get(l)]
         hit_total += len(hit)
+        hit_labels += hit
         print(f"{index:2}. {bullet[:90]}{'...' if len(bullet) > 90 else ''}")
         if not mine:
             print("    MISSED: no cover property written")
@@ -528,7 +538,51 @@ def report_covers(points, block):
                             f"{' '.join(stray)}")
     total = len(dict.fromkeys(labels))
     print(f"cover points hit: {hit_total} of {total}, MISSED {len(missed)}")
-    return missed
+    return missed, hit_labels
+
+
+def accepted_misses(block):
+    """The block's cover points accepted as not hit, each with its line and reason."""
+    name = os.path.relpath(MISSES, ROOT)
+    if not os.path.exists(MISSES):
+        raise CoverageError(f"missing {name}")
+    accepted = {}
+    with open(MISSES) as handle:
+        for number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = [p.strip() for p in re.split(r"\s\|\s", text, maxsplit=2)]
+            if len(parts) != 3 or not all(parts) or parts[0] not in BLOCKS:
+                raise CoverageError(f"{name}:{number}: expected 'block | cover point | reason' "
+                                    f"with a block of {', '.join(sorted(BLOCKS))}")
+            if parts[0] != block:
+                continue
+            if parts[1] in accepted:
+                raise CoverageError(f"{name}:{number}: {parts[1]} is listed twice")
+            accepted[parts[1]] = (number, parts[2])
+    return accepted
+
+
+def judge_covers(missed, hit, accepted):
+    """The gate's failures: points missed and not accepted, and accepted points that are hit."""
+    name = os.path.relpath(MISSES, ROOT)
+    unknown = sorted(set(accepted) - set(missed) - set(hit))
+    if unknown:
+        raise CoverageError(f"{name} lists what is no cover point of this block: "
+                            f"{' '.join(unknown)}")
+    failures = []
+    for point in missed:
+        if point in accepted:
+            number, reason = accepted[point]
+            print(f"ACCEPTED {point}: not hit, line {number} of {name} ({reason})")
+        else:
+            failures.append(f"MISSED cover point {point}")
+    for point in hit:
+        if point in accepted:
+            failures.append(f"HIT {point}: accepted as missed on line {accepted[point][0]} of "
+                            f"{name}, delete that line")
+    return failures
 
 
 def main():
@@ -558,11 +612,12 @@ def main():
         if not files:
             raise CoverageError("the data holds no point of the RTL")
         missed = report_files(files, args.target)
+        accepted = accepted_misses(args.block)
         absent = sorted(set(sources) - set(files))
         if absent:
             print(f"no coverage point in: {' '.join(absent)}")
         report_uncovered(files, sources, args.uncovered)
-        missed += report_covers(points, args.block)
+        points_missed, points_hit = report_covers(points, args.block)
         print(f"\nexclusions ({len(waivers)}), from {os.path.relpath(WAIVERS, ROOT)}")
         for number, pattern, anchor, reason in waivers:
             print(f"  {pattern}: {anchor}  ({reason})")
@@ -570,15 +625,19 @@ def main():
         print(f"run_coverage: {error}")
         return 2
     print(f"\ncoverage took {time.time() - start:.0f} s")
+    try:
+        missed += judge_covers(points_missed, points_hit, accepted)
+    except CoverageError as error:
+        print(f"run_coverage: {error}")
+        return 2
     for line in missed:
-        if not line.startswith("MISSED"):
-            continue
         print(line)
     if failed:
         print(f"FAIL: runs failed in {' '.join(failed)}, so the figures are incomplete")
         return 1
     if args.strict and missed:
-        print(f"FAIL: {len(missed)} targets or cover points missed (--strict)")
+        print(f"FAIL: {len(missed)} targets or cover points missed, or accepted misses hit "
+              f"(--strict)")
         return 1
     return 0
 
