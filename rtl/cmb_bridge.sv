@@ -54,6 +54,7 @@ module cmb_bridge #(
 
   // tck half state
   link_state_e                      link_q;
+  logic                             link_on_q;
   logic                             req_q;
   logic                             busy_q;
   logic                             acc_err_q;
@@ -121,7 +122,7 @@ module cmb_bridge #(
   ) u_sync_clk (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .d_i({req_q, diag_req_q, snap_req_q, ready_seen_q, link_q != LINK_DOWN}),
+      .d_i({req_q, diag_req_q, snap_req_q, ready_seen_q, link_on_q}),
       .q_o({eng_req_sync, eng_diag_req_sync, eng_snap_req_sync, eng_ready_seen_sync, eng_link_sync})
   );
 
@@ -135,11 +136,25 @@ module cmb_bridge #(
   // after trst or an engine reset nothing is requested until the engine half
   // has echoed the link low while drained and then high again, so a request
   // withdrawn without a handshake can never be answered as a new one
+  link_state_e link_d;
+
+  always_comb begin
+    link_d = link_q;
+    if (!ready_sync) link_d = LINK_DOWN;
+    else if (link_q == LINK_DOWN && !seen_sync) link_d = LINK_WAIT;
+    else if (link_q == LINK_WAIT && seen_sync) link_d = LINK_UP;
+  end
+
+  // The link flag for the engine half is a flop of its own, loaded from the
+  // next state, because the compare of link_q can glitch when both bits change.
   always_ff @(posedge tck_i or negedge trst_ni) begin
-    if (!trst_ni) link_q <= LINK_DOWN;
-    else if (!ready_sync) link_q <= LINK_DOWN;
-    else if (link_q == LINK_DOWN && !seen_sync) link_q <= LINK_WAIT;
-    else if (link_q == LINK_WAIT && seen_sync) link_q <= LINK_UP;
+    if (!trst_ni) begin
+      link_q <= LINK_DOWN;
+      link_on_q <= 1'b0;
+    end else begin
+      link_q <= link_d;
+      link_on_q <= (link_d != LINK_DOWN);
+    end
   end
 
   assign link_up = (link_q == LINK_UP);
@@ -394,6 +409,7 @@ module cmb_bridge #(
   endproperty
 
   assert property (@(posedge tck_i) disable iff (!trst_ni) req_q |-> busy_q);
+  assert property (@(posedge tck_i) disable iff (!trst_ni) link_on_q == (link_q != LINK_DOWN));
   assert property (fields_held);
   assert property (@(posedge tck_i) disable iff (!trst_ni) launch_ok |-> !busy_q && !req_q);
   assert property (raise_on_link);

@@ -26,6 +26,7 @@ module cmb_hub_link
 
     // link state and flags
     output logic [NPORT-1:0] link_o,
+    output logic [NPORT-1:0] link_copy_o,
     output logic             lost_flag_o,
     output logic             refused_flag_o,
     output logic             lost_event_o,
@@ -154,6 +155,15 @@ module cmb_hub_link
   assign host_trst_n  = ~host_tlr_i & release_q;
   assign port_trst_no = {NPORT{host_trst_n}} & ready_level;
 
+  // The links cross into clk_i from a flop. It is loaded on the rising edge, half a period after
+  // the falling edge that moves linked_q and ready_sampled, whose and can glitch at that edge.
+  logic [NPORT-1:0] link_copy_q;
+
+  always_ff @(posedge tck_i or negedge trst_ni) begin
+    if (!trst_ni) link_copy_q <= '0;
+    else link_copy_q <= linked_q & ready_sampled;
+  end
+
   // ports in the path, parked at once while power good is low
   logic [NPORT-1:0] active;
   logic [  NPORT:0] path;
@@ -171,6 +181,7 @@ module cmb_hub_link
   assign tdo_o           = path[NPORT];
   // a port whose loss is sampled but not yet applied no longer counts as linked
   assign link_o          = linked_q & ready_sampled;
+  assign link_copy_o     = link_copy_q;
   assign lost_flag_o     = lost_flag_q;
   assign refused_flag_o  = refused_flag_q;
   assign lost_event_o    = lost_pulse_q;

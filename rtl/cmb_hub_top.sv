@@ -89,6 +89,7 @@ module cmb_hub_top
   logic         [   NPORT-1:0]   net_link;
   logic                          hub_tdo;
   logic         [   NPORT-1:0]   link_tck;
+  logic         [   NPORT-1:0]   link_copy;
   logic                          link_lost_flag;
   logic                          link_refused_flag;
   logic                          link_lost_pulse;
@@ -180,6 +181,7 @@ module cmb_hub_top
       .port_trst_no     (port_trst_no),
       .port_ready_i     (port_ready_i),
       .link_o           (link_tck),
+      .link_copy_o      (link_copy),
       .lost_flag_o      (link_lost_flag),
       .refused_flag_o   (link_refused_flag),
       .lost_event_o     (link_lost_pulse),
@@ -192,7 +194,7 @@ module cmb_hub_top
   ) u_sync_link (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({link_refused_pulse, link_lost_pulse, link_tck}),
+      .d_i   ({link_refused_pulse, link_lost_pulse, link_copy}),
       .q_o   ({refused_pulse_clk, lost_pulse_clk, link_clk})
   );
 

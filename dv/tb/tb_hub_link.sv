@@ -98,6 +98,7 @@ module tb;
   logic [NPORT-1:0] net_link;
   logic hub_tdo;
   logic [NPORT-1:0] link_tck;
+  logic [NPORT-1:0] link_copy;
   logic lost_flag;
   logic refused_flag;
   logic lost_event;
@@ -150,6 +151,7 @@ module tb;
       .port_trst_no   (port_trst_no),
       .port_ready_i   (port_ready_i),
       .link_o         (link_tck),
+      .link_copy_o    (link_copy),
       .lost_flag_o    (lost_flag),
       .refused_flag_o (refused_flag),
       .lost_event_o   (lost_event),
@@ -423,6 +425,8 @@ module tb;
   task automatic check_high();
     if (port_trst_no !== exp_trst_n())
       fail($sformatf("port trst %b after rise, model %b", port_trst_no, exp_trst_n()));
+    if (link_copy !== m_linked)
+      fail($sformatf("link copy for clk %b after rise, model %b", link_copy, m_linked));
     for (int p = 0; p < NPORT; p++) begin
       if (m_linked[p] && m_level[p] && pst[p] != hst)
         fail($sformatf("linked port %0d in %s, host in %s", p, pst[p].name(), hst.name()));
