@@ -357,10 +357,10 @@ Tests
                              traffic, every word read back against the shadow,
                              March runs on the macro after the clear and with
                              the sweep running
-   ``tt_window_hold``        24 software runs on a random history macro with the
+   ``tt_window_hold``        47 software runs on a random history macro with the
                              sweep over rows 0 to 7 and an ``ecc_ue_i`` pulse
-                             on the macro from 40 cycles before the acknowledge
-                             to 6 after it: no tester word starts on the
+                             on the macro at each cycle from 40 before the
+                             acknowledge to 6 after it: no tester word starts on the
                              window's macros from the second cycle after the
                              acknowledge, a word with W1 by then runs on, the
                              March's ops and the runs' results as the model
