@@ -466,6 +466,9 @@ Tests
    ``restore_release``       ``REPAIR`` and ``FENCE_SET`` restored while
                              waiting for RELEASE, refused ``REPAIR`` writes,
                              the restored remap and column serving the engine
+   ``repair_invalid_fields`` fuse words and restores whose invalid entries
+                             carry field bits: ``REPAIR`` reads those fields
+                             as zero, and ``ORIGIN`` follows the valid entries
    ``release_wait``          with POST disabled, a ``REPAIR`` write refused
                              during a software run and during the repair it
                              found, RELEASE written during the run and taken
@@ -818,6 +821,16 @@ to the depth given.
                             included: within 54 cycles                     k = 60
    ``tt:cover``,            both bounds reached exactly                    smtbmc, 60 and 24     25 s,
    ``tt:cover_clean``                                                      steps                 3 s
+   ``tt:sweep``             the tester with four macros, free blocks,      smtbmc, k-induction,  1 s
+                            TARGET_GO, SWEEP and ready, and free word      k = 12
+                            engines: no start on a blocked macro or
+                            under a stop, the pass start goes with the
+                            start, a blocked macro under test has its
+                            stop requested, and a pass is counted only
+                            after a start on its macro
+   ``tt:sweep_cover``       a block, a TARGET_GO and a SWEEP clear         smtbmc, 16 steps      1 s
+                            between the pick and the start, and the end
+                            of a pass
    ``bridge:safety``        every engine-side perform is of the latest     abc pdr, unbounded    37 s
                             launch with its fields, at most once, the
                             response taken is its own, every crossing
