@@ -715,8 +715,7 @@ the requirements, the plan and the specification.
      - high
      - An answer whose read comes before such a write sets HELD instead of
        clearing it.
-     - no test places a write in that window; the rule is in the store's RTL
-       only
+     - ``hub_serve_collect_meet``, ``hub_serve_window_meet``
    * - HR-09
      - Nothing cleared a lost port's pending bit, so the next Run-Test/Idle
        linked it again with its TAP reset to a different state.
@@ -746,14 +745,13 @@ the requirements, the plan and the specification.
      - medium
      - The register file serves one access at a time, and a pass-through does
        not hold up the other port.
-     - ``hub_regs_window_write_bound``; no case places an access of one port
-       behind a window access of the other
+     - ``hub_regs_window_write_bound``, ``hub_regs_window_behind_bridge``
    * - HR-13
      - The table of meeting requests refused the second of two commands even
        where the ordinary rules take it (an ABORT meeting a COLLECT).
      - medium
      - The second access is taken under the ordinary rules.
-     - no case places accesses of both ports in one cycle
+     - ``hub_regs_apb_bridge_meet``
    * - HR-14
      - The link events crossed into ``clk_i`` as toggles, so a reset of
        either domain alone raised an event.
