@@ -233,10 +233,10 @@ make ci        # lint, elab, test, coverage, formal and mutants, as the CI runs 
 make lint      # Verilator -Wall and slang on cmb_top, cmb_top_small, cmb_collar_hist, cmb_lbist_top, cmb_hub_top and cmb_hub_top_small
 make test      # unit, top-level, JTAG, OpenOCD and analyzer tests of the three blocks in both simulators
 make elab      # synthesis front end: no latch, loop, undriven or multiply driven net
-make coverage  # top-level tests of each block in Verilator with line, branch and cover-point coverage
+make coverage  # top-level tests of each block in Verilator; fails under 90% of lines or branches or on a missed cover point
 make formal    # SymbiYosys proofs of the three blocks
 make mutants   # the mutation table
-make synth     # cmb_top, cmb_lbist_top and cmb_hub_top at 480 MHz, ASAP7 slow corner (outside CI)
+make synth     # cmb_top, cmb_lbist_top and cmb_hub_top at 480 MHz, ASAP7 slow corner; fails on a negative slack (outside CI)
 make pnr       # layout of cmb_top_small, cmb_collar_hist, cmb_lbist_top and cmb_hub_top, then routed-netlist equivalence (outside CI)
 make netlist   # synthesized cmb_top_small, cmb_lbist_top and cmb_hub_top: equivalence, top-level tests, reset from X (outside CI)
 make model     # Murphi models of the transparent protocol (outside CI, needs rumur)
@@ -267,17 +267,18 @@ RTL.
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 100% (2,000 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +60.3 ps (`clk_i`), +137.6 ps (port to port), no path failing | `make synth` |
-| functional path through a collar, worst, before layout | 625 ps | 487.3 ps (history write enable) | `make synth` |
-| cells, registers | not set | 153,442 cells, 37,692 registers | `make synth` |
-| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +393.9 ps (slow) and +508.7 ps (fast), hold +46.4 ps and +19.0 ps, no unrouted net, no DRC violation, 29,485 cells | `make pnr` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +38.8 ps (`clk_i`), +174.2 ps (port to port), no path failing | `make synth` |
+| paths between `tck_i` and `clk_i`, bounded at one `clk_i` period, before layout | 0 ps or more | +1,894.3 ps (48 endpoints from `tck_i`), +1,774.6 ps (354 endpoints from `clk_i`) | `make synth` |
+| functional path through a collar, worst, before layout | 625 ps | 450.7 ps (history write enable) | `make synth` |
+| cells, registers | not set | 152,558 cells, 37,693 registers | `make synth` |
+| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +397.9 ps (slow) and +511.7 ps (fast), hold +44.8 ps and +17.8 ps, no unrouted net, no DRC violation, 29,030 cells, paths between `tck_i` and `clk_i` +1,850.1 ps (slow) and +1,969.7 ps (fast) | `make pnr` |
 | layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells | `make pnr` |
 | functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps) | `make pnr` |
-| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 41 s and `cmb_collar_hist` in 5 s | `make pnr` |
-| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 33 s (25,792 cells) | `make netlist` |
+| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 15 s and `cmb_collar_hist` in 2 s | `make pnr` |
+| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 11 s (25,512 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
-| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,734 of 2,781), 97.0% of branches (945 of 974) | `make coverage` |
+| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,743 of 2,790), 96.9% of branches (950 of 980) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
 | CI run on 8 cores (`.ci/run`), both blocks | aim of half an hour | 24 min 58 s and 28 min 41 s in two runs, all steps passing (second run: test 1,455 s, coverage 1,060 s, formal 1,721 s, mutants 336 s, side by side) | `.ci/run` |
 
@@ -289,10 +290,10 @@ RTL.
 | fixed cost of one test beyond its patterns, in POST, slices and software runs, ROM answering within four cycles | at most `L*D+2G+64` cycles | every measured test within it, at least 29 cycles to spare (default POST, segment 0: 933 of 962) | `make test` (`lbist_fixed_cost`, `lbist_fixed_cost_short`, `lbist_mixed_slices`, `lbist_post_full`) |
 | signatures and verdicts against the reference model, 200 random cases with and without one injected fault | every case agrees | 200 of 200 (120 small, 80 mixed configuration) | `make test` (`lbist_random`, `lbist_random_mixed`) |
 | MISR width | at least 32 bits | 32 bits | configuration |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +242.7 ps (`clk_i`), 7,701 cells, 1,918 registers | `make synth` |
-| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +377.6 ps (slow) and +492.5 ps (fast), hold +42.4 ps and +29.6 ps, no unrouted net, no DRC violation, 9,048 cells | `make pnr` |
-| routed netlist equal to its RTL | proved | proved in 14 s | `make pnr` |
-| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 11 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +237.1 ps (`clk_i`), paths between `tck_i` and `clk_i` +1,901.6 ps and +1,868.1 ps, 7,681 cells, 1,919 registers | `make synth` |
+| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +377.3 ps (slow) and +493.6 ps (fast), hold +40.8 ps and +30.4 ps, no unrouted net, no DRC violation, 9,033 cells, paths between `tck_i` and `clk_i` +1,880.3 ps (slow) and +1,984.7 ps (fast) | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 5 s | `make pnr` |
+| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 4 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
 | line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
@@ -312,24 +313,21 @@ RTL.
 | POST of a full memory BIST fed by the hub beside seven engines loading | 56,000 cycles | 51,500 cycles, worst fuse answer 10 cycles | `make test` (`hub_post_mbist_seven_engines`) |
 | random traffic against the reference model | every transaction agrees | 280 transactions in six cases on fixed seeds, small and default configuration, all agree | `make test` (`hub_random_*`) |
 | scan path, link rules, hierarchy two levels deep, OpenOCD | every case passes | 18 JTAG and system cases and the OpenOCD test pass | `make test` (`hub_jtag_*`, `hub_system_*`, hub OpenOCD) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +46.5 ps (`clk_i`), +147.4 ps (ports), 9,780 cells, 2,100 registers | `make synth` |
-| layout of `cmb_hub_top` with its store macro, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +148.7 ps (slow) and +234.1 ps (fast), hold +47.5 ps and +24.7 ps, no unrouted net, no DRC violation, 12,388 cells | `make pnr` |
-| TDO return through the bypass chain, slow corner | 2 ns of the half TCK period | about 1.06 ns (+936.9 ps) | `make pnr` |
-| routed netlist equal to its RTL | proved | proved in 19 s | `make pnr` |
-| synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 19 s; `hub_load_full_array` (ready after 1,223 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
-| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.3% of lines (1,072 of 1,080), 98.2% of branches (429 of 437) | `make coverage` |
-| test plan cover points | all | 35 of 41 (see known issues) | `make coverage` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +44.9 ps (`clk_i`), +147.3 ps (ports), paths between `tck_i` and `clk_i` +1,891.7 ps and +1,893.1 ps, 10,054 cells, 2,131 registers | `make synth` |
+| layout of `cmb_hub_top` with its store macro, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +136.8 ps (slow) and +223.0 ps (fast), hold +53.0 ps and +20.9 ps, no unrouted net, no DRC violation, 12,797 cells, paths between `tck_i` and `clk_i` +1,898.9 ps (slow) and +1,998.1 ps (fast) | `make pnr` |
+| TDO return through the bypass chain, slow corner | 2 ns of the half TCK period | 1,077.2 ps (+922.8 ps) | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 10 s | `make pnr` |
+| synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 8 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
+| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,077 of 1,083), 98.6% of branches (433 of 439) | `make coverage` |
+| test plan cover points | all | 41 of 41 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
 | mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
 
 ## Known issues
 
-No test of the memory BIST or the logic BIST is known to fail. Five of the
-hub's random cases fail in Verilator only and are listed in
-`dv/tests/known_failures.txt`: Verilator's random start gives `trst_ni` no
-falling edge, so the port TAP models and the hub's TCK flops start unreset and
-the models report a parked TAP outside Run-Test/Idle. They pass in the
-simulator of record, also from its random start. The checks below are
+No test is known to fail, and `dv/tests/known_failures.txt` has no entry. No
+cover point of the three blocks is accepted as missed
+(`dv/tests/known_cover_misses.txt` has no entry). The checks below are
 skipped, limited or over their aim:
 
 - The bridge liveness proof runs in CI but took 827 s, 873 s and 580 s there
@@ -343,6 +341,13 @@ skipped, limited or over their aim:
   took 1,318 s and 1,455 s beside it.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
+- The memory BIST's margin before layout on `clk_i` is small (+38.8 ps, from
+  the register file's APB request to the compare mask) and moves between
+  synthesis runs, because synthesis trades spare slack for area.
+- Every path between `tck_i` and `clk_i` is bounded at one `clk_i` period,
+  which the handshakes of the bridge allow. The bound is far above the
+  crossing paths as built, so it rules out an unbounded crossing word but does
+  not hold a word's skew against its request any tighter.
 - Coverage is measured on the top-level tests only. The unit testbenches would
   add a build each and do not fit the CI time.
 - The layout covers `cmb_top_small` and the history collar. The hash-head and
@@ -408,17 +413,12 @@ Test-access and repair-data hub:
   equivalence step, which proves a row on its own unit with free inputs, did
   not prove them on the small top within 900 s. The rows of the collector and
   the register file therefore stay out of CI, and the hub is not released.
-- Six of the 41 cover points of the hub's test plan are not hit: a fuse
-  request for a macro index of 24 or more (the engine model never asks for
-  one), a collect write meeting a fuse request on one word, the bridge side of
-  the refusal rules other than an unmapped offset, an APB and a bridge access
-  in one cycle, `rst_ni` during the load and `trst_ni` during a bridge access,
-  and an access in the first cycle after `trst_ni` and after an engine reset.
-  The hub's coverage step reports them and does not fail on them.
-- No test places a write between a fuse answer's store read and its HELD
-  update, or accesses of both ports in one cycle (review rows HR-08, HR-12
-  and HR-13). The collector's proof covers the first at the small
-  configuration.
+- The specification does not give the cycle in which a bridge access or a
+  fuse request reaches the register file or the store. The cases of review
+  rows HR-08, HR-12 and HR-13 therefore move one request across the other a
+  cycle at a time and check the order and the outcome of each step. The case
+  of an APB and a bridge access in one cycle finds its step from the register
+  file's request lines, and the netlist runs leave it out.
 - The proof that PROGRAM marks a record only after both read-backs is bounded
   at 116 steps, which reaches the first records of a PROGRAM only, and the
   collector's proof at 100 steps. The marker proof passed in 458 s on the RTL
@@ -427,12 +427,13 @@ Test-access and repair-data hub:
   (`FORMAL_SKIP`) and only `make formal` runs it, with its 3,600 s limit per
   task. Its property runs as SVA in every hub case. Both replace the store RAM with one that
   returns any word. The link proofs hold `clk_i` stopped.
-- The hub's margin before layout is small (+46.5 ps on `clk_i`), and one
+- The hub's margin before layout is small (+44.9 ps on `clk_i`), and one
   synthesis run missed by 2 ps on the path from `eng_pready_i` into the bus
-  master. Every layout met with about 145 ps or more.
+  master. Every layout met, the last with +136.8 ps.
 - The fuse answers are gated by `eng_rst_ni` without a flop, so `eng_rst_ni`
   must arrive within 35% of the cycle, and the scan path assumes a
-  clock-to-TDO of at most 4 ns for every TAP on a port. Each engine's
+  clock-to-TDO of at most 4 ns for every TAP on a port, which the constraints
+  of the memory BIST and the logic BIST give their `tdo_o`. Each engine's
   `penable_i` must be gated with its own select, because the engine bus
   shares its enable.
 - The system test connects `cmb_top_small`, which has four macros, so every
@@ -442,7 +443,15 @@ Test-access and repair-data hub:
   on the netlist because it reaches into the RTL's store array.
 - The access segment's captured address and data have no reset, as in the
   memory BIST, so after TRST a four-state simulation shifts unknown bits into
-  the TAPs behind the hub until the first access.
+  the TAPs behind the hub until the first access. `hub_reset_trst_bridge`
+  therefore leaves the check of unknown outputs off for its first scan after
+  TRST.
+- The forward scan budgets disagree. The hub's constraints let `port_tms_o`
+  and `port_tdi_o` settle up to 6 ns after the falling edge of TCK, while
+  those of the memory BIST and the logic BIST take `tms_i` and `tdi_i` as
+  settled 4 ns after it. `tms_i` reaches `port_tms_o` through logic only, so
+  the hub cannot take the tighter figure, and no check covers the two legs
+  together.
 - The link unit testbench (`tb_hub_link`) runs in the simulator of record
   only. Its Verilator build did not finish within 25 minutes, so the unit
   runner skips it there and says so.
