@@ -234,8 +234,8 @@ from the fuses, and ``hub_system_power_good`` takes power good from the memory
 BIST's TAP while TCK is stopped. Groups 2 and 3 also have random link
 operations (``hub_jtag_random_ops``, ``hub_jtag_child_random_ops``), a flag set
 in the cycle of its own capture (``hub_jtag_flag_at_capture``) and power good
-held low across the edge that would link a port (``hub_jtag_refused_held``,
-listed as a known failure), and the cover cases ``hub_cover_collect_abort``,
+held low across the edge that would link a port (``hub_jtag_refused_held``),
+and the cover cases ``hub_cover_collect_abort``,
 ``hub_cover_collect_periodic_wait`` and ``hub_cover_event_clear_raise`` aim
 at three cover points.
 
@@ -378,9 +378,10 @@ Each of the following must be seen in a passing suite.
    ========================== ============================================================ ===================================
 
 Each point is recorded by a cover property of ``dv/tb/cmb_hub_cover.sv``, which is bound
-into every ``cmb_hub_top`` of the top-level and JTAG testbenches, and ``make coverage``
-fails when a point is not hit. A point whose parts come from different cases has a
-property for each part. The case column names passing cases that hit the point in the
+into every ``cmb_hub_top`` of the top-level and JTAG testbenches. ``make coverage``
+fails when a point is not hit, unless ``dv/tests/known_cover_misses.txt`` accepts it
+with its reason, and when a point that the list accepts is hit. A point whose parts
+come from different cases has a property for each part, and is accepted part by part. The case column names passing cases that hit the point in the
 coverage run, and for a point in parts the part that each case hits.
 
 Review cases
@@ -540,28 +541,6 @@ cases the same way, and ``python3 dv/run_hub_openocd.py`` the OpenOCD test.
    ``hub scan model``     the scan model's self-checks
    ====================== ============================================================
 
-One ``make test`` with ``JOBS=4`` and ``TEST_SKIP=top_verilator``, as the CI
-step runs it, was timed on the shared 8-core machine with a load average from
-other work between 20 and 45. The hub's suites then had a quarter of the jobs
-each, so the three benches of each Verilator suite were built one after
-another. The CI step now leaves both Verilator suites out with
-``top_verilator``, and ``make coverage`` makes those runs. The wall times are taken from the start of the step to the last
-write of each suite's log.
-
-.. table::
-
-   ====================== ======== ========================================================
-   suite                  wall     result
-   ====================== ======== ========================================================
-   ``hub sim``            198 s    35 passed, 17 failed (the JTAG and system cases, which
-                                   ``run_hub_tests.py`` also picks up and cannot generate)
-   ``hub verilator``      3,511 s  28 passed, 24 failed (the same 17, and assertions of
-                                   the TAP and the port TAP models on the cases of that
-                                   time)
-   ``hub jtag sim``       191 s    16 passed, 1 failed (``hub_jtag_refused_held``, a known
-                                   failure)
-   ``hub jtag verilator`` 1,915 s  16 passed, 1 failed (the same)
-   ``hub openocd``        578 s    1 passed
-   ``hub model``          14 s     60 passed
-   ``hub scan model``     6 s      15 passed
-   ====================== ======== ========================================================
+CI runs the hub's simulator-of-record suites in ``make test`` and its
+Verilator runs in ``make coverage``, and the CI runner prints the wall time of
+each step at the end of the run.

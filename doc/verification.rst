@@ -664,8 +664,14 @@ dv/model/test_cmb_model.py`` runs the model checks.
 Known failures
 --------------
 
-No test is known to fail. The README's known-issues list is the one place
-where a failing test would be listed with its reason.
+No test is known to fail. A test that is known to fail is listed in
+``dv/tests/known_failures.txt``, one entry a line with its test, its simulator
+(sim, verilator or both), a regular expression of the failure message that it
+excuses and its reason, and in the README's known issues. The runners show an
+excused failure as KNOWN and do not count it. Any other failure of a listed
+test fails the run, as does a line of the list that cannot be read. A listed
+test that passes is counted as passed and reported on a LISTED line, so that
+its entry can be removed.
 
 A remap is applied only after the collar has left transparent mode. The
 window holds its macros from the tester before any run or remap, which
@@ -887,12 +893,16 @@ Verilator with line and branch coverage and the cover properties of
 ``rtl/`` only. Exclusions, each with its reason, are listed in
 ``dv/coverage_waivers.txt``: assertion blocks, functions evaluated only at
 elaboration and three case defaults that no state reaches. A missed target
-or cover point is printed as MISSED. The script fails when a tool or file is
-missing, a line of the data cannot be parsed or a test fails. CI runs the
-top-level Verilator tests only here. The last run measured 97.8% of lines
-and 96.7% of branches and hit 129 of the 135 cover points (the misses are
-listed in the README's known issues). The unit testbenches are not part of
-the figures.
+or cover point is printed as MISSED. ``make coverage`` measures the memory
+BIST, the logic BIST and the hub in turn with ``--strict``, and fails when any
+of them has a line or branch figure under 90% or misses a cover point of its
+test plan that ``dv/tests/known_cover_misses.txt`` does not accept. The list
+gives each accepted miss with its reason, and a listed point that is hit also
+fails the step until its line is deleted. The script also fails when a tool
+or file is missing, a line of the data or of either list cannot be parsed, or
+a test fails other than as a listed known failure. CI runs the top-level
+Verilator tests only here. The figures of the last run are in the README's
+measured results. The unit testbenches are not part of the figures.
 
 Mutants
 -------
