@@ -1906,6 +1906,25 @@ module tb;
   // the shortest readback: open diag, request, then capture after one
   // run-test/idle cycle, with the request's update-dr at swept clk_i phases
   longint unsigned diag_answer_max = 0;
+  longint unsigned diag_phase;
+  bit diag_watch = 1'b0;
+  bit diag_align = 1'b0;
+  bit diag_answered = 1'b0;
+
+  // A process of its own follows the requesting update-dr, because a fork in
+  // the readback task made the Verilator model take over an hour to compile.
+  initial begin
+    longint unsigned update_at;
+    forever begin
+      @(posedge u_access.update_dr iff diag_watch);
+      diag_watch = 1'b0;
+      update_at = $time + 2 * tck_half;
+      if (diag_align) clk_align(update_at + diag_phase);
+      @(posedge u_access.u_bridge.eng_diag_ack_q);
+      if ($time - update_at > diag_answer_max) diag_answer_max = $time - update_at;
+      diag_answered = 1'b1;
+    end
+  end
 
   task automatic test_diag_readback(input bit rated, input int sweep);
     logic [STATUS_W-1:0] st;
@@ -1914,7 +1933,6 @@ module tb;
     logic [DIAG_W-1:0] exp;
     int polls;
     longint unsigned phase;
-    longint unsigned update_at;
     tap_setup();
     ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
     for (int k = 0; k < sweep + 3; k++) begin
@@ -1931,20 +1949,15 @@ module tb;
       ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
 
       // the update-dr of the next scan requests
-      fork
-        begin
-          @(posedge u_access.update_dr);
-          update_at = $time + 2 * tck_half;
-          if (rated) clk_align(update_at + phase);
-          @(posedge u_access.u_bridge.eng_diag_ack_q);
-          if ($time - update_at > diag_answer_max) diag_answer_max = $time - update_at;
-        end
-      join_none
+      diag_phase = phase;
+      diag_align = rated;
+      diag_answered = 1'b0;
+      diag_watch = 1'b1;
       ijtag_scan(1'b1, 1'b0, 1'b1, '0, '0, st, acc, dg);
 
       // capture at once; its own update requests again and closes diag
       ijtag_scan(1'b1, 1'b0, 1'b0, '0, '0, st, acc, dg);
-      wait fork;
+      wait (diag_answered);
       if (rated) begin
         check(!st[11], $sformatf("diag pending clear at the next capture, phase %0d ps", phase));
         check(dg == exp, $sformatf("next capture carries the requested snapshot, phase %0d ps",
