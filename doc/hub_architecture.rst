@@ -289,7 +289,8 @@ Clock domains
    bridge request and response    TCK, ``clk_i``      ``cmb_bridge`` handshake with busy bit and
                                                       target-ready wait
    status snapshot                ``clk_i``, TCK      one registered word, taken by the bridge
-   ``LINK`` register              TCK, ``clk_i``      ``cmb_sync``, each bit alone
+   ``LINK`` register              TCK, ``clk_i``      rising-edge TCK copy, then ``cmb_sync``, each
+                                                      bit alone
    LINK_LOST and LINK_REFUSED     TCK, ``clk_i``      pulse through ``cmb_sync``, rising edge
    events
    ``port_ready_i``               none, TCK fall      ``cmb_hub_rsync``, cleared at once by a low

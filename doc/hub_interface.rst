@@ -319,8 +319,9 @@ wins: a pending port is refused and a linked port is lost. TRST during a scan
 through linked ports parks and resets every port, and the scan in flight is
 lost.
 
-The register ``LINK`` shows the links in effect, each bit passed alone
-through a two-flop synchronizer into ``clk_i``. Each LINK_REFUSED and
+The register ``LINK`` shows the links in effect, each bit taken into a flop on
+the rising edge of TCK and passed alone from there through a two-flop
+synchronizer into ``clk_i``. Each LINK_REFUSED and
 LINK_LOST of the TCK side also sets the event bit of the same name in
 ``EVENT``, through a pulse of one TCK period that crosses into ``clk_i``,
 where its rising edge raises the event. A reset of either domain therefore

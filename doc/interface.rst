@@ -1202,4 +1202,8 @@ changes while the TCK half copies it, whatever the length and place of an
 until the first snapshot after the reset arrives.
 
 Reading one fail over the TAP takes one IR scan (IJTAG), one DR scan to open
-SIB diag, one to request the snapshot and one to shift it out.
+SIB diag, one to request the snapshot and one to shift it out, with at least
+one TCK cycle in Run-Test/Idle between the last two, at TCK up to 50 MHz.
+A capture taken before the requested snapshot has arrived (with no
+Run-Test/Idle cycle, or with a slower ``clk_i``) shifts out the previous
+snapshot with DIAG_PENDING set.
