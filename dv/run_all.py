@@ -77,6 +77,18 @@ def judge(entries, sim, test, verdict, took=None):
     return "FAIL", [f"FAIL {test}{when}: {message}"] + [not_excused(e) for e in listed]
 
 
+def summarize(entries, sim, results):
+    """Print the counts of a suite's (test, verdict, ...) results; the exit code."""
+    kinds = [judge(entries, sim, r[0], r[1])[0] for r in results]
+    passed = kinds.count("PASS")
+    known_seen = kinds.count("KNOWN")
+    failed = kinds.count("FAIL")
+    if known_seen:
+        print(f"{known_seen} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed or not results else 0
+
+
 def listed_pass(entry, sim):
     return (f"LISTED {entry.test} passes in {sim}, remove line {entry.line} of "
             f"{os.path.relpath(KNOWN, ROOT)}")

@@ -14,7 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import cmb_hub_scan as hs  # noqa: E402
-from run_all import judge, known_failures  # noqa: E402
+from run_all import judge, known_failures, summarize  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "hub")
 PREFIXES = ("hub_jtag_", "hub_system_")
@@ -185,14 +185,7 @@ def main():
     for name, verdict, _ in results:
         if verdict.startswith(("FAIL: vectors", "FAIL: Verilator", "FAIL: no simulator")):
             print("\n".join(judge(known, args.sim, name, verdict)[1]))
-    kinds = [judge(known, args.sim, r[0], r[1])[0] for r in results]
-    passed = kinds.count("PASS")
-    known_seen = kinds.count("KNOWN")
-    failed = kinds.count("FAIL")
-    if known_seen:
-        print(f"{known_seen} known failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    return summarize(known, args.sim, results)
 
 
 if __name__ == "__main__":

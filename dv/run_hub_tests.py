@@ -13,7 +13,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 import cmb_hub_stim  # noqa: E402
-from run_all import judge, known_failures  # noqa: E402
+from run_all import judge, known_failures, summarize  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases", "hub")
 TOP = "tb_hub_top"
@@ -171,14 +171,7 @@ def main():
     for name, verdict, _, _ in results:
         if verdict.startswith("FAIL: stimulus") or verdict.startswith("FAIL: Verilator"):
             print("\n".join(judge(known, args.sim, name, verdict)[1]))
-    kinds = [judge(known, args.sim, r[0], r[1])[0] for r in results]
-    passed = kinds.count("PASS")
-    known_seen = kinds.count("KNOWN")
-    failed = kinds.count("FAIL")
-    if known_seen:
-        print(f"{known_seen} known failures")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    return summarize(known, args.sim, results)
 
 
 if __name__ == "__main__":
