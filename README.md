@@ -385,6 +385,11 @@ skipped, limited or over their aim:
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
+- The scheduler's START acceptance is a registered copy of its state, so by
+  a reading of the RTL a START written in the first cycle after the fuse load
+  or POST ends may be refused although `STATUS` already shows both done. No
+  case writes a START in that cycle, so this is neither confirmed nor ruled
+  out.
 
 Logic BIST:
 
