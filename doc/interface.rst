@@ -1171,7 +1171,7 @@ clear until BUSY reads zero.
 
 Diagnostic segment: an Update-DR while SIB diag is open requests a snapshot
 of the run results and sets DIAG_PENDING, which clears when the snapshot has
-arrived. Capture-DR loads the last snapshot: bits 15:0 are ``RUN_FAILS``,
+arrived. The Update-DR that opens SIB diag requests none. Capture-DR loads the last snapshot: bits 15:0 are ``RUN_FAILS``,
 bits 88:16 the read word, bits 161:89 the expected word, 173:162 the row,
 175:174 the op, 179:176 the element, 184:180 the macro and bit 185 the valid
 flag of the capture.
