@@ -280,7 +280,7 @@ RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,750 of 2,797), 96.9% of branches (952 of 982) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 31 min 4 s, all steps passing (test 1,375 s, coverage 1,490 s, formal 1,864 s, mutants 362 s, side by side; 549 passed, 0 failed) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 31 min 4 s and 42 min 27 s in two runs, all steps passing (second run: test 1,849 s, coverage 1,824 s, formal 2,547 s, mutants 474 s, side by side; 549 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
 
@@ -330,16 +330,16 @@ cover point of the three blocks is accepted as missed
 (`dv/tests/known_cover_misses.txt` has no entry). The checks below are
 skipped, limited or over their aim:
 
-- The bridge liveness proof runs in CI but took 941 s in the last run (827 s,
-  873 s and 580 s in earlier ones), over the five minutes aimed at for one
-  proof. Narrower counters and a shorter bound on the target did not make it
+- The bridge liveness proof runs in CI but took 941 s and 1,249 s in the last
+  two runs (827 s, 873 s and 580 s in earlier ones), over the five minutes
+  aimed at for one proof. Narrower counters and a shorter bound on the target did not make it
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
 - The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run (1,864 s in the last run, of which 803 s were the logic BIST's
-  proofs and 941 s the bridge liveness proof), so a CI run takes about 31
-  minutes against the aim of half an hour. The lanes of test and coverage
-  took 1,375 s and 1,490 s beside it.
+  a CI run (1,864 s and 2,547 s in the last two runs, of which 803 s and
+  1,199 s were the logic BIST's proofs), so a CI run took 31 and 42 minutes
+  against the aim of half an hour. The lanes of test and coverage took 1,375 s
+  and 1,490 s beside it in the first run and 1,849 s and 1,824 s in the second.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margin before layout on `clk_i` is small (+38.8 ps, from
