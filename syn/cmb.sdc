@@ -154,34 +154,38 @@ set scan_in_min [expr {0.05 * $clk_period}]
 set_port_budget input [get_ports -quiet scan_out_i*] $scan_in_max $scan_in_min
 
 # TAP ports
-# TMS and TDI come from the upstream TDO, which changes on the falling edge of TCK.
-# TDO changes on the falling edge here and is taken on the rising edge downstream.
-# The TDO of a memory BIST or logic BIST TAP is due 30% of the period before
-# that rising edge, 4 ns after the falling edge at 50 MHz, which is the time
-# that the hub's return path allows at port_tdo_i. The hub's own tdo_o ends its
-# return path and keeps the 20% that the next TAP is given. TDO changes no
-# earlier than its launch, half a period after the rising edge that samples
-# it, so its minimum delay is 0.
+# TMS, TDI and TRST change on the falling edge of TCK upstream and are sampled
+# on the rising edge, and every figure counts from that falling edge. A memory
+# BIST or logic BIST TAP takes its inputs as settled at 30% of the period and
+# drives tdo_o by 10%. A hub takes TMS and TRST at 25%, to forward TMS by the
+# TAPs' 30%, and TDI at 30%, as only its own register reads it. Its tdo_o ends
+# its chain and is due at 20%. TDO changes no earlier than its launch, half a
+# period after the rising edge that samples it, so its minimum delay is 0.
 if {$has_tap} {
-  set tap_in_max [expr {0.20 * $tck_period}]
-  set tap_in_min [expr {0.02 * $tck_period}]
-  set tap_out_max [expr {0.20 * $tck_period}]
-  set tap_out_min 0
+  set tck_half [expr {0.50 * $tck_period}]
   if {$has_hub} {
-    set tdo_out_max $tap_out_max
+    set tms_in_max [expr {0.25 * $tck_period}]
+    set tdi_in_max [expr {0.30 * $tck_period}]
+    set tdo_due [expr {0.20 * $tck_period}]
   } else {
-    set tdo_out_max [expr {0.30 * $tck_period}]
+    set tms_in_max [expr {0.30 * $tck_period}]
+    set tdi_in_max $tms_in_max
+    set tdo_due [expr {0.10 * $tck_period}]
   }
+  set tap_in_min [expr {0.02 * $tck_period}]
+  set tdo_out_max [expr {$tck_half - $tdo_due}]
   set tdo_out_min 0
+  set tdo_oe_max [expr {0.20 * $tck_period}]
+  set tdo_oe_min 0
 
-  set_input_delay -max $tap_in_max -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
-  set_input_delay -min $tap_in_min -clock tck_i -clock_fall [get_ports {tms_i tdi_i}]
-  set_input_delay -max $tap_in_max -clock tck_i [get_ports trst_ni]
-  set_input_delay -min $tap_in_min -clock tck_i [get_ports trst_ni]
+  set_input_delay -max $tms_in_max -clock tck_i -clock_fall [get_ports {tms_i trst_ni}]
+  set_input_delay -min $tap_in_min -clock tck_i -clock_fall [get_ports {tms_i trst_ni}]
+  set_input_delay -max $tdi_in_max -clock tck_i -clock_fall [get_ports tdi_i]
+  set_input_delay -min $tap_in_min -clock tck_i -clock_fall [get_ports tdi_i]
   set_output_delay -max $tdo_out_max -clock tck_i [get_ports tdo_o]
   set_output_delay -min $tdo_out_min -clock tck_i [get_ports tdo_o]
-  set_output_delay -max $tap_out_max -clock tck_i [get_ports tdo_oe_o]
-  set_output_delay -min $tap_out_min -clock tck_i [get_ports tdo_oe_o]
+  set_output_delay -max $tdo_oe_max -clock tck_i [get_ports tdo_oe_o]
+  set_output_delay -min $tdo_oe_min -clock tck_i [get_ports tdo_oe_o]
 }
 
 # hub engine bus, engine fuse ports and fuse array
@@ -212,32 +216,42 @@ set engine_reset_max [expr {0.35 * $clk_period}]
 set_port_budget input [get_ports -quiet eng_rst_ni*] $engine_reset_max $system_in_min
 
 # hub link ports
-# The TAP behind a port samples TMS, TDI and TRST at the rising edge of TCK,
-# as the host samples tdo_o, so they get the host's output budget.
-# The return path has no flop by design. The hub's own TDO flop and the TDO
-# of every linked port pass the bypass multiplexers to the next port's TDI or
-# to tdo_o, so each leg must settle in half a TCK period, from the falling
-# edge that launches it to the rising edge that samples it. The ports' clock
-# to TDO is assumed to be at most 20% of the period at port_tdo_i, skew and
-# wiring included, which leaves 10 - 4 = 6 ns. The next TAP keeps 4 ns of it,
-# so the multiplexer chain gets 2 ns. A child hub's TDO passes its own chain
-# as well, so the ports behind it must return TDO that much earlier.
+# The scan path has no flop in the hub, so each hub's share of a leg lies
+# between its own figures and those of the TAPs: 5% of the period from tms_i to
+# port_tms_o (1 ns at 50 MHz) and 10% from port_tdo_i to port_tdi_o and tdo_o
+# (2 ns). A child hub then meets its TAPs at the same figures as the root.
+# A TCK register of the hub moves port_tms_o and port_trst_no by 25%, the TMS
+# and TRST figure of a child hub. The forwarded TMS gets a maximum delay of its
+# own, which counts from the falling edge and includes both port delays.
+# trst_ni reaches port_trst_no only through the reset pins of TCK registers,
+# which neither synthesis nor the layout's timer times, so its assertion is
+# untimed, as it is asynchronous at every TAP anyway. Its release comes from a
+# register and is held to 25%.
 set hub_tdo_ports [get_ports -quiet port_tdo_i*]
 if {$has_hub} {
-  set port_tdo_max [expr {0.20 * $tck_period}]
+  set port_tdo_max [expr {0.10 * $tck_period}]
   set port_tdo_min [expr {0.02 * $tck_period}]
-  set link_outputs [get_ports {port_tms_o* port_tdi_o* port_trst_no*}]
+  set link_launch_due [expr {0.25 * $tck_period}]
+  set tms_forward [expr {0.05 * $tck_period}]
+  set link_control_max [expr {$tck_half - $link_launch_due}]
+  set link_out_min 0
+  set link_control [get_ports {port_tms_o* port_trst_no*}]
+  set link_data [get_ports port_tdi_o*]
   set ready_inputs [get_ports port_ready_i*]
 
   set_input_delay -max $port_tdo_max -clock tck_i -clock_fall $hub_tdo_ports
   set_input_delay -min $port_tdo_min -clock tck_i -clock_fall $hub_tdo_ports
-  set_output_delay -max $tap_out_max -clock tck_i $link_outputs
-  set_output_delay -min $tap_out_min -clock tck_i $link_outputs
+  set_output_delay -max $tdo_out_max -clock tck_i $link_data
+  set_output_delay -min $link_out_min -clock tck_i $link_data
+  set_output_delay -max $link_control_max -clock tck_i $link_control
+  set_output_delay -min $link_out_min -clock tck_i $link_control
+  set_max_delay [expr {$tms_in_max + $tms_forward + $link_control_max}] \
+    -from [get_ports tms_i] -to [get_ports port_tms_o*]
 
   # Power good is asynchronous to TCK. A low level clears the port's
   # synchronizer at once and a rise passes its two flops, so no path from it
   # is timed. It still gets delays, as every port does.
-  set_input_delay -max $tap_in_max -clock tck_i -clock_fall $ready_inputs
+  set_input_delay -max $tms_in_max -clock tck_i -clock_fall $ready_inputs
   set_input_delay -min $tap_in_min -clock tck_i -clock_fall $ready_inputs
   set_false_path -from $ready_inputs
 }
