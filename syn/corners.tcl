@@ -37,16 +37,23 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# TDO return of the hub, from the ports' TDO through the bypass chain
+# scan legs of the hub: TDO return through the bypass chain, TMS forward from
+# tms_i, and the link outputs that its TCK registers move
 set port_tdo [get_ports -quiet port_tdo_i*]
 if {[llength $port_tdo]} {
-  foreach corner $::env(CORNERS) {
-    set worst [worst_path [find_timing_paths -from $port_tdo -corner $corner -path_delay max \
-      -group_path_count 1]]
-    if {$worst eq {}} {
-      puts $report "tdo return $corner none"
-    } else {
-      puts $report "tdo return $corner [path_line $worst]"
+  set legs [list \
+    "tdo return" [list -from $port_tdo] \
+    "tms forward" [list -from [get_ports tms_i] -to [get_ports port_tms_o*]] \
+    "link launch" [list -from [all_registers] -to [get_ports {port_tms_o* port_trst_no*}]]]
+  foreach {leg ends} $legs {
+    foreach corner $::env(CORNERS) {
+      set worst [worst_path [find_timing_paths {*}$ends -corner $corner -path_delay max \
+        -group_path_count 1]]
+      if {$worst eq {}} {
+        puts $report "$leg $corner none"
+      } else {
+        puts $report "$leg $corner [path_line $worst]"
+      }
     }
   }
 }

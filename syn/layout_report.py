@@ -7,11 +7,13 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CROSSINGS = ("tck_to_clk", "clk_to_tck")
+HUB_LEGS = ("tdo return", "tms forward", "link launch")
 
 CORNER_LINE = re.compile(r"corner (\w+) setup (-?\d+\.\d+) hold (-?\d+\.\d+) ports (-?\d+\.\d+|none)$")
 UNROUTED_LINE = re.compile(r"unrouted nets (\d+)$")
 PATH_LINE = re.compile(
-    r"(port path|tdo return) (\w+) (?:(none)|slack (-?\d+\.\d+) delay (-?\d+\.\d+) from (\S+) to (\S+))$"
+    r"(port path|tdo return|tms forward|link launch) (\w+) "
+    r"(?:(none)|slack (-?\d+\.\d+) delay (-?\d+\.\d+) from (\S+) to (\S+))$"
 )
 CROSSING_LINE = re.compile(
     r"crossing (\w+) (\w+) slack (-?\d+\.\d+|none) endpoints (\d+)(?: from (\S+) to (\S+))?$"
@@ -86,21 +88,23 @@ def crossing_failures(design, figures, has_tap):
     return failures
 
 
-# the worst port path matches the port figure, and a hub returns TDO through its chain
-def path_failures(design, figures, has_port_tdo):
+# the worst port path matches the port figure, and a hub times every leg of its scan path
+def path_failures(design, figures, is_hub):
     failures = []
     for corner in CORNERS:
         ports = figures[corner][2]
         path = figures.get("port path", {}).get(corner)
         if ports is not None and (path is None or abs(path[0] - ports) > 0.1):
             failures.append(f"{design}: no port path line at {corner} for the port slack {ports}")
-        if not has_port_tdo:
+        if not is_hub:
             continue
-        tdo = figures.get("tdo return", {}).get(corner)
-        if tdo is None:
-            failures.append(f"{design}: no TDO return path at {corner}")
-        elif tdo[0] < 0:
-            failures.append(f"{design}: TDO return at {corner} misses by {-tdo[0]} ps")
+        for leg in HUB_LEGS:
+            found = figures.get(leg, {}).get(corner)
+            if found is None:
+                failures.append(f"{design}: no {leg} path at {corner}")
+            elif found[0] < 0:
+                slack, _, start, end = found
+                failures.append(f"{design}: {leg} at {corner} misses by {-slack} ps ({start} to {end})")
     return failures
 
 
@@ -245,7 +249,7 @@ def main():
         print(f"{design:<18}{corner:<8}{setup:>8.1f} ps{hold:>7.1f} ps{ports:>12}{crossing:>12}"
               f"{unrouted:>10}{drc:>6}{cells:>8}{area:>10.1f}")
     for design, figures in details:
-        for kind in ("port path", "tdo return"):
+        for kind in ("port path", *HUB_LEGS):
             for corner, path in sorted(figures.get(kind, {}).items()):
                 if path is not None:
                     slack, delay, start, end = path
