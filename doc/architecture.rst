@@ -249,9 +249,12 @@ collar 30% of the cycle for its functional path, as the next subsection
 derives. The APB, fuse box, job scheduler and error ports get half the cycle
 on each side.
 
-TCK runs at up to 50 MHz. TMS and TDI are due 20% of the TCK period after
-the falling edge that launches them upstream, and ``tdo_o`` has the return
-budget that the interface specification gives (Ports, TAP). The paths between
+TCK runs at up to 50 MHz. TMS, TDI and the release of TRST are timed from
+the falling edge of TCK that launches them upstream, and ``tdo_o`` from the
+falling edge that launches it to the rising edge downstream, each with the
+figure that the interface specification gives (Ports, TAP). The figures leave
+a hub between two TAPs its own share of each half period, so the TAP meets
+them behind a root hub and behind a child hub alike. The paths between
 TCK and ``clk_i`` are held to one ``clk_i`` period, without the latency of
 either clock tree, and have no hold check, because the clocks have no phase
 relation. Every word that crosses is taken at least two edges of the

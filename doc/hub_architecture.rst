@@ -316,16 +316,27 @@ pipeline stage of their own before the store write.
 The hub is synthesized and laid out with the memory BIST's SDC. The engine
 bus and the engine fuse ports meet the memory BIST's APB slave and fuse port,
 so each side keeps half the cycle, and the fuse array has the budget of the
-memory BIST's fuse box. TMS, TDI and the crossings between TCK and ``clk_i``
-are constrained as in the memory BIST (Architecture, Timing). The TDO return
-path has no flop, so each leg, from the falling edge of TCK that launches it
-through the bypass multiplexers to the rising edge that samples it, is timed
-as a half-period path from ``port_tdo_i`` or the hub's own TDO flop, with the
-budgets of the interface (Host TAP and link ports). The hub's ``tdo_o`` ends
-that path and is due 20% of the TCK period before the rising edge, the time
-the next TAP keeps. The link outputs get the same output budget, because the
-TAPs behind the ports sample them as the host samples ``tdo_o``. Power good
-is asynchronous, and no path from it is timed.
+memory BIST's fuse box. The crossings between TCK and ``clk_i`` are
+constrained as in the memory BIST (Architecture, Timing).
+
+The scan path has no flop in the hub, so each of its legs is timed as a
+half-period path from the falling edge of TCK that launches a bit to the
+rising edge that samples it, with the figures of the interface (Host TAP and
+link ports). The hub's TMS and TRST figure lies earlier than that of a memory
+BIST or logic BIST TAP by its forwarding allowance, and its ``tdo_o`` figure
+lies later than their TDO figure by its chain allowance. A child hub
+therefore takes the place of a TAP on a port of the root without changing the
+figures of the TAPs behind it.
+
+A change that the hub's own registers make at ``port_tms_o`` or
+``port_trst_no`` is held to the hub's own TMS and TRST figure, because a child
+must take it within the same half period. Only the path from ``tms_i`` to
+``port_tms_o`` gets the forwarding allowance, through a maximum delay of its
+own. The assertion of ``trst_ni`` reaches the port resets through
+asynchronous resets and is not timed. Power good is asynchronous, and no path
+from it is timed. The layout report gives the worst path of the TDO return,
+of the TMS forwarding and of the link outputs that the registers move at both
+corners, and fails where one is missing or misses its figure.
 
 The measured figures of synthesis, layout, the TDO return path and the
 routed-netlist proof are given in the Measured results section of the README,

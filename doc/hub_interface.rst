@@ -81,13 +81,41 @@ Host TAP and link ports
 
 Port ``e`` is the memory BIST TAP of engine ``e``, port ``neng + e`` the logic
 BIST TAP of engine ``e`` and port ``2*neng + c`` the host TAP of child hub
-``c``. TCK is distributed to every TAP by the integrator. The scan path
-through the hub is timed for every TAP on a port to return TDO at
-``port_tdo_i`` within 4 ns of the falling edge of TCK at 50 MHz, as the
-memory BIST and logic BIST TAPs do. The next TAP keeps 4 ns of the 10 ns half
-period for its TDI, which leaves the hub's bypass chain 2 ns. A child hub's
-own chain takes part of that budget, so the TAPs behind it must return TDO
-sooner by the same amount.
+``c``. TCK is distributed to every TAP by the integrator.
+
+The scan path has no flop in the hub. TMS reaches the ports through one gate,
+and TDO passes the bypass multiplexers to the next port and to ``tdo_o``.
+Every hub is timed to the figures below, each counted from the falling edge of
+TCK that launches the bit.
+
+.. table::
+
+   ================================== ============================ ====== =========
+   port                               figure                       period at 50 MHz
+   ================================== ============================ ====== =========
+   ``tms_i``, release of ``trst_ni``  settled                      25%    5 ns
+   ``tdi_i``                          settled                      30%    6 ns
+   ``port_tms_o``, ``port_trst_no``   valid after a change made by 25%    5 ns
+                                      the hub's own registers
+   ``port_tms_o``                     valid after a change of      30%    6 ns
+                                      ``tms_i``
+   ``port_tdo_i``                     settled                      10%    2 ns
+   ``port_tdi_o``, ``tdo_o``          valid                        20%    4 ns
+   ================================== ============================ ====== =========
+
+Each hub therefore takes at most 1 ns to forward TMS and at most 2 ns to pass
+TDO from ``port_tdo_i`` to ``port_tdi_o`` and ``tdo_o``. The figures at the
+ports are those of the memory BIST and logic BIST TAPs (Interface
+specification, Ports, TAP). The assertion of ``trst_ni`` reaches
+``port_trst_no`` through asynchronous resets and is not timed.
+
+The tree is a root hub and its children. The root's host TAP is the package's
+JTAG pins, which must drive TMS, TDI and TRST settled by 20% and take the
+root's ``tdo_o`` as settled at 30%. The root forwards TMS and TRST to a child
+by 25%, the child's own input figure, and the child forwards TMS to its TAPs
+by 30%. A child returns TDO by 20%, and the root's chain passes it on by 30%,
+to the host and to the ports that follow the child. The TAPs behind a child
+therefore keep the same figures as those behind the root.
 
 APB slave
 ~~~~~~~~~

@@ -105,9 +105,10 @@ TAP
    ``tdo_oe_o`` out 1     high in Shift-IR and Shift-DR
    ============ === ===== =============================================
 
-``tdo_o`` is valid 30% of the TCK period before the rising edge that samples
-it, which at 50 MHz is within 4 ns of the falling edge that launches it. That
-is the return time the hub allows every TAP on its ports.
+``tms_i``, ``tdi_i`` and the release of ``trst_ni`` must be settled 30% of
+the TCK period after the falling edge of TCK (6 ns at 50 MHz), and ``tdo_o``
+is valid 10% of the period after the falling edge that launches it (2 ns).
+The hub's link ports are timed to the same figures.
 
 APB4 slave
 ~~~~~~~~~~

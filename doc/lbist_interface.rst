@@ -133,9 +133,10 @@ response types ``rom_req_t`` and ``rom_rsp_t`` as parameters.
    ==================== === ============= =================================================
 
 Every output but ``tdo_o`` and ``tdo_oe_o`` is driven by a ``clk_i`` flop.
-``tdo_o`` is valid 30% of the TCK period before the rising edge that samples
-it, which at 50 MHz is within 4 ns of the falling edge that launches it. That
-is the return time the hub allows every TAP on its ports.
+``tms_i``, ``tdi_i`` and the release of ``trst_ni`` must be settled 30% of
+the TCK period after the falling edge of TCK (6 ns at 50 MHz), and ``tdo_o``
+is valid 10% of the period after the falling edge that launches it (2 ns).
+The hub's link ports are timed to the same figures.
 ``pready_o``, ``pslverr_o`` and ``prdata_o`` follow the APB4 protocol with
 one wait state: ``pready_o`` rises in the second cycle of the access phase.
 

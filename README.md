@@ -437,9 +437,10 @@ Test-access and repair-data hub:
   synthesis run missed by 2 ps on the path from `eng_pready_i` into the bus
   master. Every layout met, the last with +136.8 ps.
 - The fuse answers are gated by `eng_rst_ni` without a flop, so `eng_rst_ni`
-  must arrive within 35% of the cycle, and the scan path assumes a
-  clock-to-TDO of at most 4 ns for every TAP on a port, which the constraints
-  of the memory BIST and the logic BIST give their `tdo_o`. Each engine's
+  must arrive within 35% of the cycle, and the scan path assumes for every TAP
+  on a port a clock-to-TDO of at most 2 ns and TMS, TDI and TRST taken 6 ns
+  after the falling edge of TCK (10% and 30% of the period at 50 MHz), which
+  the constraints of the memory BIST and the logic BIST give. Each engine's
   `penable_i` must be gated with its own select, because the engine bus
   shares its enable.
 - The system test connects `cmb_top_small`, which has four macros, so every
@@ -452,12 +453,6 @@ Test-access and repair-data hub:
   the TAPs behind the hub until the first access. `hub_reset_trst_bridge`
   therefore leaves the check of unknown outputs off for its first scan after
   TRST.
-- The forward scan budgets disagree. The hub's constraints let `port_tms_o`
-  and `port_tdi_o` settle up to 6 ns after the falling edge of TCK, while
-  those of the memory BIST and the logic BIST take `tms_i` and `tdi_i` as
-  settled 4 ns after it. `tms_i` reaches `port_tms_o` through logic only, so
-  the hub cannot take the tighter figure, and no check covers the two legs
-  together.
 - The link unit testbench (`tb_hub_link`) runs in the simulator of record
   only. Its Verilator build did not finish within 25 minutes, so the unit
   runner skips it there and says so.
