@@ -234,6 +234,19 @@ of the stream from g+2 until the request falls. It counts the reads and writes
 of the window's March on the run's macro against the program, and tells the
 March from the tester by its first op, the write of zero to row 0.
 
+An APB transfer can be placed so that its first access cycle falls a given
+number of cycles from the first cycle of a port event after the ``rst_ni``
+release. The events are the fuse request of a macro and the rise of
+``mem_ready_o`` or ``irq_o``. A transfer due at or before its event is placed
+from the cycle of that event after the previous release, so the stimulus up to
+it must repeat, and the event must fall in the same cycle again. Where the
+model cannot tell on which side of the end of the fuse load, POST or a run a
+START falls, the stimulus carries the steps for both answers and the testbench
+runs those of the answer seen. Such STARTs are then checked against
+``STATUS`` reads at the same offsets. Each START must be refused exactly where
+its read shows a run, the fuse load or POST, and the reads must go from
+showing one to showing none once over the offsets.
+
 The TAP driver can leave Run-Test/Idle after an exact number of TCK cycles
 there between scans, and it fails when the stimulus comes too late for that.
 It can also move the next rising TCK edge to a given offset from a rising
@@ -300,6 +313,25 @@ Tests
                              periods until RUN_DONE, never without RUN_FAIL
    ``dr07_start_at_release`` APB START and a TAP launch in the first cycles after
                              ``rst_ni`` release are refused, POST completes
+   ``start_load_end``        POST disabled, fuse words answered in the fourth
+                             cycle of each request and a run programmed during
+                             the fuse load, then a START and, after a new
+                             reset, a ``STATUS`` read at each cycle from 1 to
+                             12 after the first cycle of the last fuse request:
+                             ``STATUS`` shows the fuse load running or over, a
+                             START is refused exactly where ``STATUS`` shows it
+                             running, and an accepted run ends as the model
+   ``start_post_end``        the same fuse box at budget 8, a run programmed
+                             during a second POST and started in the first
+                             cycle with ``mem_ready_o`` high: accepted, ends as
+                             the model
+   ``start_run_end``         a second START and, after a new reset, a
+                             ``STATUS`` read at each cycle from 4 before to 4
+                             after the rise of the ``RUN_DONE`` interrupt of a
+                             run, while waiting for RELEASE and after it: a
+                             START is refused exactly where ``STATUS`` shows
+                             the run active, and an accepted run ends as the
+                             model
    ``dr08_trst_update``      TRST at 21 delays after Update-DR of a TAP write,
                              the register holds the old or the new value and the
                              bridge works afterwards

@@ -1,3 +1,4 @@
+import copy
 import importlib.util
 import os
 
@@ -82,10 +83,16 @@ class Test:
         self.booted = False
         self.post_running = False
         self.qsc_fresh = True
+        self.answer_count = 0
+        self.apart = None
+        self.open_answers = {}
 
     # output
 
     def emit(self, *words):
+        if self.apart is not None:
+            raise ModelError(f"the answers of transfer {self.apart} leave the model apart "
+                             "until rst_ni")
         self.lines.append(" ".join(w if isinstance(w, str) else format(w, "x")
                                    for w in words))
 
@@ -159,6 +166,8 @@ class Test:
         self.traffic_on.clear()
         self.model.engine_follow.clear()
         self.qsc_fresh = True
+        self.apart = None
+        self.open_answers.clear()
 
     def reset_accesses(self, addr, data=0, write=False, tap_addr=cm.SKIP, tap_data=0,
                        first=None, pre=4, cycles=40):
@@ -191,8 +200,9 @@ class Test:
                   data & ones(32), err, value, care)
         self.emit("qsctmo", QSC_TIMEOUT_RESET)
 
-    def boot(self, report=False, limit=None):
-        """Wait for the end of the fuse load and of POST."""
+    def boot(self, report=False, limit=None, wait=True):
+        """Wait for the end of the fuse load and of POST. Without wait the model alone
+        moves on, for a transfer timed to that end."""
         model = self.model
         fuse_cycles = 64 * model.cfg.num_macros + 200
         if model.post_en:
@@ -203,9 +213,11 @@ class Test:
             if limit is None:
                 limit = (max(POST_REQUIREMENT, post * 11 // 10) + fuse_cycles
                          + model.repair_cycles * 11 // 10)
-            self.emit("ready", limit, int(report))
+            if wait:
+                self.emit("ready", limit, int(report))
         else:
-            self.poll(cm.STATUS, cm.ST_WAIT_RELEASE, cm.ST_WAIT_RELEASE, fuse_cycles)
+            if wait:
+                self.poll(cm.STATUS, cm.ST_WAIT_RELEASE, cm.ST_WAIT_RELEASE, fuse_cycles)
             model.boot()
         self.booted = True
         self.post_running = False
@@ -458,6 +470,89 @@ class Test:
             for row in sorted(self.model.macros[m].unknown):
                 if lo <= row <= hi:
                     self.poke(m, row, 0)
+
+    # transfers timed to port events
+
+    def event(self, kind, macro=0):
+        """A port event: "fuse" (the request of a macro), "mem_ready" or "irq"."""
+        n = self.cfg.num_macros
+        return {"fuse": macro, "mem_ready": n, "irq": n + 1}[kind]
+
+    def _answer(self):
+        self.answer_count += 1
+        return self.answer_count
+
+    def _state(self):
+        return copy.deepcopy((self.model, self.traffic_on, self.tap, self.booted,
+                              self.post_running, self.qsc_fresh))
+
+    def _take_state(self, state):
+        (self.model, self.traffic_on, self.tap, self.booted, self.post_running,
+         self.qsc_fresh) = state
+
+    def read_at(self, event, offset, addr, either=None):
+        """A read whose first access cycle is offset cycles from the first cycle of a
+        port event after the rst_ni release. With either, a model step such as
+        Model.boot, the read may fall before or after that step and may give the value
+        of either side. Returns the answer's number."""
+        exps = [self.model.read(addr)]
+        if either is not None:
+            after = copy.deepcopy(self.model)
+            either(after)
+            exps.append(after.read(addr))
+        if any(e.err or e.high is not None for e in exps):
+            raise ModelError(f"a timed read of {addr:#x} needs a value")
+        care = exps[0].care & exps[-1].care
+        answer = self._answer()
+        self.emit("apbat", event, offset & ones(32), 0, addr, 0, answer, 0,
+                  exps[0].value & care, exps[-1].value & care, care)
+        return answer
+
+    def write_at(self, event, offset, addr, data, either=None):
+        """A write whose first access cycle is offset cycles from the first cycle of a
+        port event after the rst_ni release. With either, the write may fall before or
+        after that model step, one side refusing it and the other not, and answers()
+        gives the steps that follow each answer. Returns the answer's number."""
+        answer = self._answer()
+        if either is None:
+            err = self.model.write(addr, data)
+            self.emit("apbat", event, offset & ones(32), 1, addr, data, answer, err, 0, 0, 0)
+            return answer
+        base = self._state()
+        early = copy.deepcopy(base)
+        early_err = early[0].write(addr, data)
+        either(early[0])
+        late = copy.deepcopy(base)
+        either(late[0])
+        late_err = late[0].write(addr, data)
+        if (early_err, late_err) != (1, 0):
+            raise ModelError(f"a write of {addr:#x} answers {early_err} before the step and "
+                             f"{late_err} after it, where a refusal and an acceptance are "
+                             "planned")
+        self.open_answers[answer] = {1: early, 0: late}
+        self.emit("apbat", event, offset & ones(32), 1, addr, data, answer, 2, 0, 0, 0)
+        return answer
+
+    def answers(self, answer, accepted, refused):
+        """The steps after a write with an open answer, each a function of the Test on
+        the model of its side. The testbench runs the steps of the answer it saw. The
+        two models stay apart, so the case resets next."""
+        sides = self.open_answers.pop(answer)
+        for err, steps in ((0, accepted), (1, refused)):
+            self._take_state(sides[err])
+            mark = len(self.lines)
+            self.emit("when", answer, err, 0)
+            steps(self)
+            self.lines[mark] = f"when {answer:x} {err:x} {len(self.lines) - mark - 1:x}"
+        self.apart = answer
+
+    def agree(self, pairs):
+        """Each (offset, read, write) pair of answers: the write of START is refused
+        exactly when the STATUS read shows a run, the fuse load or POST, and the reads
+        switch once over the offsets in order, from showing one to showing none."""
+        refusing = cm.ST_RUN_BUSY | cm.ST_POST_BUSY | cm.ST_FUSE_BUSY
+        self.emit("agree", refusing, len(pairs),
+                  *[v for offset, read, write in pairs for v in (offset & ones(32), read, write)])
 
     def check_results(self, macros=None):
         model = self.model

@@ -346,6 +346,47 @@ module tb_top;
   // an APB write timed to the fall of the quiesce request, run beside the commands
   bit timed_write_busy;
 
+  // First cycle of each port event since the rst_ni release, counted from the
+  // release, and the same for the reset before. Events below NM are the fuse
+  // requests of each macro.
+  localparam int unsigned EVENT_MEM_READY = NM;
+  localparam int unsigned EVENT_IRQ = NM + 1;
+  localparam int unsigned NUM_EVENTS = NM + 2;
+  localparam longint EVENT_WAIT = 100_000;
+  longint event_now[NUM_EVENTS];
+  longint event_before[NUM_EVENTS];
+
+  // answers of the APB transfers timed to port events
+  bit answer_err[int];
+  logic [31:0] answer_data[int];
+
+  function automatic bit event_high(int unsigned e);
+    if (e < NM) return fuse_req === 1'b1 && fuse_addr === 5'(e);
+    if (e == EVENT_MEM_READY) return mem_ready === 1'b1;
+    return irq === 1'b1;
+  endfunction
+
+  function automatic string event_name(int unsigned e);
+    if (e < NM) return $sformatf("the fuse request of macro %0d", e);
+    if (e == EVENT_MEM_READY) return "mem_ready_o";
+    return "irq_o";
+  endfunction
+
+  function automatic void event_sample(int unsigned e);
+    if (event_now[e] < 0 && event_high(e)) event_now[e] = longint'(cycle) - release_cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int e = 0; e < NUM_EVENTS; e++) event_sample(e);
+    end
+  end
+
+  always @(negedge rst_n) begin
+    event_before = event_now;
+    for (int e = 0; e < NUM_EVENTS; e++) event_now[e] = -1;
+  end
+
   // which of two expected request orders each check saw
   int unsigned order_seen[$];
 
@@ -2136,6 +2177,131 @@ module tb_top;
     #1;
   endtask
 
+  // An APB transfer whose first access cycle is offset cycles from the first
+  // cycle of a port event. A transfer at or before the event is placed where the
+  // event fell after the previous release, so the stimulus up to it must be the
+  // same, and the event is checked to fall there again. expected_err 2 leaves
+  // the answer open, and a read may give either of two values.
+  task automatic transfer_at(int unsigned e, int offset, bit write, logic [11:0] addr,
+                             logic [31:0] data, int unsigned answer, logic [1:0] expected_err,
+                             logic [31:0] first, logic [31:0] second, logic [31:0] care);
+    longint base;
+    longint access;
+    bit predicted;
+    bit err;
+    logic [31:0] rdata;
+    string what;
+    string step;
+    step = $sformatf("%0d", offset);
+    if (offset >= 0) step = {"+", step};
+    what = $sformatf("of %h at %s %s", addr, event_name(e), step);
+    what = write ? {"write ", what} : {"read ", what};
+    #1;
+    forever begin
+      event_sample(e);
+      if (event_now[e] >= 0) base = event_now[e];
+      else if (offset < 1) base = event_before[e];
+      else base = -1;
+      if (base >= 0 && longint'(cycle) >= release_cycle + base + offset - 1) break;
+      if (longint'(cycle) - release_cycle > EVENT_WAIT) begin
+        fail($sformatf("%s: no event, or none after the release before, within %0d cycles",
+                       what, EVENT_WAIT));
+        return;
+      end
+      @(posedge clk);
+      #1;
+    end
+    predicted = event_now[e] < 0;
+    access = release_cycle + base + offset;
+    if (longint'(cycle) != access - 1) begin
+      fail($sformatf("%s: setup phase due in cycle %0d, stimulus reached cycle %0d", what,
+                     access - 1, cycle));
+      return;
+    end
+
+    u_apb.transfer(write, addr, data, 4'hf, rdata, err);
+    answer_err[answer] = err;
+    answer_data[answer] = write ? '0 : rdata;
+    if (write) $display("%0t ps: %s, pslverr %0d", $time, what, err);
+    else $display("%0t ps: %s, pslverr %0d, data %h", $time, what, err, rdata);
+    if (expected_err != 2'd2 && err !== expected_err[0]) begin
+      fail($sformatf("%s: pslverr %0d, expected %0d", what, err, expected_err[0]));
+    end
+    if (!write && ((rdata ^ first) & care) != 0 && ((rdata ^ second) & care) != 0) begin
+      fail($sformatf("%s: %h, expected %h or %h under %h", what, rdata, first, second, care));
+    end
+
+    if (predicted) begin
+      while (event_now[e] < 0 && longint'(cycle) <= release_cycle + event_before[e] + 1) begin
+        @(posedge clk);
+      end
+      if (event_now[e] != event_before[e]) begin
+        fail($sformatf("%s: event %0d cycles after the release, %0d after the one before",
+                       what, event_now[e], event_before[e]));
+      end
+    end
+  endtask
+
+  // Skips the given number of stimulus lines unless a timed transfer got the
+  // answer named.
+  task automatic answer_when();
+    string line;
+    if (!read_args(3)) return;
+    if (!answer_err.exists(int'(arg[0]))) begin
+      fail($sformatf("no answer %0d to branch on", arg[0]));
+      return;
+    end
+    if (answer_err[int'(arg[0])] !== arg[1][0]) begin
+      // the rest of this line, then the lines of the other answer
+      for (int n = 0; n <= int'(arg[2]); n++) void'($fgets(line, fd));
+    end
+  endtask
+
+  // START writes against STATUS reads at the same offsets, one pair an offset in
+  // order: a START is refused exactly when its read shows a bit of the mask, and
+  // the reads switch once, from showing one to showing none.
+  task automatic answers_agree();
+    logic [31:0] mask;
+    int offset[$];
+    int read_answer[$];
+    int write_answer[$];
+    int unsigned switches;
+    bit refusing;
+    string outcome;
+    if (!read_args(2)) return;
+    mask = arg[0][31:0];
+    for (int n = 0, total = int'(arg[1]); n < total; n++) begin
+      if ($fscanf(fd, "%h %h %h", arg[2], arg[3], arg[4]) != 3) begin
+        fail("agree: stimulus ends early");
+        return;
+      end
+      if (!answer_err.exists(int'(arg[3])) || !answer_err.exists(int'(arg[4]))) begin
+        fail($sformatf("agree: answers %0d and %0d not both taken", arg[3], arg[4]));
+        return;
+      end
+      offset.push_back(int'(arg[2][31:0]));
+      read_answer.push_back(int'(arg[3]));
+      write_answer.push_back(int'(arg[4]));
+    end
+    switches = 0;
+    foreach (offset[n]) begin
+      refusing = (answer_data[read_answer[n]] & mask) != 0;
+      if (answer_err[write_answer[n]]) outcome = "refused";
+      else outcome = "accepted";
+      $display("offset %0d: STATUS %h, START %s", offset[n], answer_data[read_answer[n]],
+               outcome);
+      if (answer_err[write_answer[n]] != refusing) begin
+        fail($sformatf("offset %0d: START %s, but STATUS reads %h", offset[n], outcome,
+                       answer_data[read_answer[n]]));
+      end
+      if (n > 0 && refusing != ((answer_data[read_answer[n-1]] & mask) != 0)) switches++;
+    end
+    if (offset.size() == 0 || (answer_data[read_answer[0]] & mask) == 0 || switches != 1) begin
+      fail($sformatf("STATUS reads do not switch once from refusing to free over offsets %0d to %0d",
+                     offset.size() ? offset[0] : 0, offset.size() ? offset[$] : 0));
+    end
+  endtask
+
   // the first requests against two expected orders, each {tables, streams}
   task automatic qsc_either();
     logic [NSTREAM:0] first[$];
@@ -2535,6 +2701,13 @@ module tb_top;
         "wrqscwait": while (timed_write_busy) @(posedge clk);
         "qsceither": qsc_either();
         "qscswitch": qsc_switch();
+        "apbat":
+        if (read_args(10)) begin
+          transfer_at(int'(arg[0]), int'(arg[1][31:0]), arg[2][0], arg[3][11:0], arg[4][31:0],
+                      int'(arg[5]), arg[6][1:0], arg[7][31:0], arg[8][31:0], arg[9][31:0]);
+        end
+        "when": answer_when();
+        "agree": answers_agree();
         "ttorder": if (read_args(3)) tt_order(int'(arg[0]), longint'(arg[1]), int'(arg[2]));
         "ttmoves": if (read_args(2)) tt_moves(longint'(arg[0]), int'(arg[1]));
         "eccwait": while (u_ecc.busy()) @(posedge clk);
@@ -2600,6 +2773,10 @@ module tb_top;
     snap_load_at = 0;
     snap_load_resets = 0;
     for (int v = 0; v < 256; v++) status_held_at[v] = -1;
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      event_now[e] = -1;
+      event_before[e] = -1;
+    end
     retry_last = '0;
     fault_x_seen = 1'b0;
     for (int s = 0; s < NSTREAM; s++) retry_count[s] = 0;
