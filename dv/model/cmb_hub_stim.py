@@ -1,3 +1,4 @@
+import copy
 import importlib.util
 import os
 import random
@@ -87,7 +88,22 @@ VOID = 0x2000_0000
 MACROS = 24
 
 # outputs for waits and checks
-OUTPUTS = ("ready", "irq", "hub_err", "pg_req", "rd_req")
+OUTPUTS = ("ready", "irq", "hub_err", "pg_req", "rd_req", "bus")
+
+# offsets of placed transfers are written with this added
+PLACE_BIAS = 0x1000
+
+# accesses that a load or a running command refuses, with the STATUS bits that
+# refuse each (none for ABORT), the address and the word written (None reads)
+WINDOW_WORD = 0x8000_1234
+GUARDED = (
+    ("COLLECT", ST_LOADING | ST_BUSY, CTRL, COLLECT),
+    ("PROGRAM", ST_LOADING | ST_BUSY, CTRL, PROGRAM),
+    ("RELOAD", ST_LOADING | ST_BUSY, CTRL, RELOAD),
+    ("ABORT", 0, CTRL, ABORT),
+    ("window write", ST_LOADING | ST_BUSY, STORE(1, 5), WINDOW_WORD),
+    ("window read", ST_LOADING, STORE(1, 4), None),
+)
 
 # host TAP
 IR_IDCODE = 0b0001
@@ -273,6 +289,112 @@ class Test:
     def meet_min(self, count):
         """At least count order_check cases met in one cycle since the last call."""
         self.emit("meetmin", count)
+
+    # transfers placed around an output event
+
+    def reference(self):
+        """Count later placements from the first access cycle of the last transfer. A
+        reset counts them from its release (cycle 0) until then."""
+        self.emit("ref")
+
+    def learn(self, name, value=1, limit=100_000):
+        """Wait until the output (one of OUTPUTS, "bus" for any eng_psel_o) changes
+        to the value and take that cycle, counted from the reference, as the event
+        of later placements."""
+        self.emit("learn", OUTPUTS.index(name), int(value), limit)
+
+    def learn_cycles(self, cycles):
+        self.emit("learnv", cycles)
+
+    def place(self, offset):
+        """Let the next transfer's first access cycle be offset cycles from the event
+        (negative before it). The testbench fails when that cycle has passed."""
+        self.emit("place", offset + PLACE_BIAS)
+
+    def read_keep(self, addr, slot, value=0, care=0, err=0):
+        """A read checked under care whose value is kept in slot for cond(); err
+        None takes either error bit."""
+        self.emit("rdk", addr, value & care, care, 2 if err is None else int(err), slot)
+
+    def cond(self, slot, mask, value, op="set"):
+        """Set, and or or the condition with (kept[slot] & mask) == value."""
+        self.emit("cond", ("set", "and", "or").index(op), slot, mask, value & mask)
+
+    def write_cond(self, addr, data, err_true, err_false):
+        """A write whose pslverr is err_true when the condition holds."""
+        self.emit("wrc", addr, data & ones(32), int(err_true), int(err_false))
+
+    def read_cond(self, addr, value_true, care_true, value_false, care_false, err_true=0,
+                  err_false=0):
+        """A read checked against the first value and error when the condition holds
+        and the second otherwise; an error of None takes either."""
+        self.emit("rdc", addr, value_true & care_true, care_true, value_false & care_false,
+                  care_false, *(2 if err is None else int(err) for err in (err_true, err_false)))
+
+    def access_either(self, hub, addr, data=None, taken_if=True, refusable=True):
+        """One access that is taken when the condition is taken_if and refused
+        otherwise, or never refused when not refusable; data None reads. Returns the
+        model hubs after it for the condition true and false."""
+        taken = copy.deepcopy(hub)
+        if data is None:
+            value, err = taken.read(addr)
+        else:
+            value, err = 0, taken.write(addr, data)
+        refused = copy.deepcopy(hub if refusable else taken)
+        if refusable:
+            refused.raise_event(hm.EV_CMD_REJECT)
+        outcomes = [(value, int(err), taken), (0, int(refusable), refused)]
+        if not taken_if:
+            outcomes.reverse()
+        (value_true, err_true, hub_true), (value_false, err_false, hub_false) = outcomes
+        if data is None:
+            self.read_cond(addr, value_true, ones(32), value_false, ones(32), err_true, err_false)
+        else:
+            self.write_cond(addr, data, err_true, err_false)
+        return hub_true, hub_false
+
+    def wait_idle(self, limit=10_000):
+        """Wait until STATUS shows the store ready and no command running."""
+        self.poll(STATUS, ST_READY | ST_BUSY, ST_READY, limit)
+
+    def guarded_setup(self, records, field):
+        """Boot with an image of records, answered in four cycles, and give engine 1
+        the field repair (macro, word) of field; returns the image and the model."""
+        image = hm.image_of(self.cfg, records)
+        hub = hm.Hub(self.cfg, hm.FuseArray(self.cfg, image))
+        self.fuse_latency(4)
+        self.fuse_image(image)
+        self.boot()
+        self.engines_loaded(hub)
+        self.field(hub, 1, field[0], field[1], 0b010)
+        return image, hub
+
+    def guarded_at(self, hub, prepare, offset, slot):
+        """Each access of GUARDED, on a pass of its own from prepare(), at the offset,
+        judged by the STATUS read kept in slot at the same offset."""
+        for name, refusing, addr, data in GUARDED:
+            self.note(f"{name} at offset {offset}")
+            prepare()
+            self.place(offset)
+            self.cond(slot, refusing, 0)
+            models = self.access_either(hub, addr, data, refusable=bool(refusing))
+            self.wait_idle()
+            self.check_hub_either(*models)
+
+    def check_hub_either(self, hub_true, hub_false, store=True):
+        """check_hub against the model hub of each outcome of the condition."""
+        for offset in hub_true.register_offsets(store):
+            value_true, err_true = hub_true.read(offset)
+            value_false, err_false = hub_false.read(offset)
+            self.read_cond(offset, value_true, ones(32), value_false, ones(32), err_true,
+                           err_false)
+
+    def cond_is(self, value):
+        self.emit("condis", int(value))
+
+    def cond_both(self):
+        """The condition has held and failed at least once each since the last call."""
+        self.emit("condboth")
 
     def command(self, bits, err=0):
         self.write(CTRL, bits, err)

@@ -63,6 +63,9 @@ RS_BUSY = 1 << 4
 
 QSC_TIMEOUT_RESET = 1024
 
+# offsets of placed transfers are written with this added
+PLACE_BIAS = 0x1000
+
 # TAP
 IR_IDCODE = 0b0001
 IR_LBIST = 0b0110
@@ -514,6 +517,57 @@ class Test:
         cycle). Names: iso test se clk_en rst (of segment seg), req ack ready err
         fence irq."""
         self.emit("waitport", self.PORTS.index(name), seg, int(value), offset, limit)
+
+    # transfers placed around a port event
+
+    def reference(self):
+        """Count later placements from the first access cycle of the last transfer. A
+        reset counts them from its release (cycle 0) until then."""
+        self.emit("ref")
+
+    def learn(self, name, seg=0, value=1, limit=100_000):
+        """Wait until the port changes to the value and take that cycle, counted from
+        the reference, as the event of later placements. A later pass over the same
+        stimulus then finds the event in the same cycle."""
+        self.emit("learn", self.PORTS.index(name), seg, int(value), limit)
+
+    def learn_cycles(self, cycles):
+        """Take the event at a cycle of the reference that the case knows."""
+        self.emit("learnv", cycles)
+
+    def place(self, offset):
+        """Let the next transfer's first access cycle be offset cycles from the event
+        (negative before it). The testbench fails when that cycle has passed."""
+        self.emit("place", offset + PLACE_BIAS)
+
+    def write_now(self, addr, data, err=0):
+        """A write with no idle cycle after it, so that a transfer can follow in the
+        cycle after its pready_o."""
+        self.emit("wrn", addr, data & ones(32), int(err))
+
+    def read_keep(self, addr, slot, value=0, care=0, err=0):
+        """A read checked under care whose value is kept in slot for cond()."""
+        self.emit("rdk", addr, value & care, care, int(err), slot)
+
+    def cond(self, slot, mask, value, op="set"):
+        """Set, and or or the condition with (kept[slot] & mask) == value."""
+        self.emit("cond", ("set", "and", "or").index(op), slot, mask, value & mask)
+
+    def write_cond(self, addr, data, err_true, err_false):
+        """A write whose pslverr is err_true when the condition holds."""
+        self.emit("wrc", addr, data & ones(32), int(err_true), int(err_false))
+
+    def read_cond(self, addr, value_true, care_true, value_false, care_false):
+        self.emit("rdc", addr, value_true & care_true, care_true, value_false & care_false,
+                  care_false)
+
+    def cond_is(self, value):
+        """The condition holds (True) or not."""
+        self.emit("condis", int(value))
+
+    def cond_both(self):
+        """The condition has held and failed at least once each since the last call."""
+        self.emit("condboth")
 
     def rst_pulse(self, delay, cycles):
         """rst_ni low for cycles, starting at the falling edge delay cycles from

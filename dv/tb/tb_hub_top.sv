@@ -588,6 +588,17 @@ module tb_hub_top;
     bus_rst_q <= ~eng_rst_n;
   end
 
+  // Transfers placed at a cycle counted from a reference (the release of rst_ni or
+  // the first access cycle of a transfer) and an output event learnt in an earlier
+  // pass over the same stimulus. Offsets are written with PLACE_BIAS added.
+  localparam longint PLACE_BIAS = 'h1000;
+  longint access_at;
+  longint place_ref;
+  longint place_event;
+  logic [31:0] kept[int];
+  bit cond_flag;
+  int unsigned cond_seen[2];
+
   // host apb master
   int last_access_cycles;
   int longest_access;
@@ -610,6 +621,7 @@ module tb_hub_top;
   task automatic apb_transfer(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strb,
                               output logic [31:0] rdata, output bit err);
     int access;
+    access_at = cycle + 1;
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -859,7 +871,56 @@ module tb_hub_top;
       2: return hub_err;
       3: return fuse_pg_req;
       4: return fuse_rd_req;
+      5: return |eng_psel;
       default: return 1'bx;
+    endcase
+  endfunction
+
+  task automatic learn_edge(int code, logic value, longint limit);
+    longint start;
+    bit other;
+    start = cycle;
+    other = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (out_level(code) !== value) other = 1'b1;
+      else if (other) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("output %0d did not change to %b within %0d cycles", code, value, limit));
+        align();
+        return;
+      end
+    end
+    place_event = cycle - place_ref;
+    $display("%0d: output %0d is %b from cycle %0d of the reference", cycle, code, value,
+             place_event);
+    align();
+  endtask
+
+  // returns 1 ps after the edge that begins the setup cycle of a transfer whose
+  // first access cycle is the target
+  task automatic place_at(longint offset);
+    longint target;
+    target = place_ref + place_event + offset;
+    if (cycle > target - 1) begin
+      fail($sformatf("transfer at offset %0d of the event is %0d cycles late", offset,
+                     cycle - target + 1));
+      return;
+    end
+    while (cycle < target - 1) align();
+  endtask
+
+  function automatic void cond_eval(int op, int slot, logic [31:0] mask, logic [31:0] value);
+    bit term;
+    if (!kept.exists(slot)) begin
+      fail($sformatf("no read kept in slot %0d", slot));
+      return;
+    end
+    term = (kept[slot] & mask) == value;
+    case (op)
+      0: cond_flag = term;
+      1: cond_flag = cond_flag && term;
+      default: cond_flag = cond_flag || term;
     endcase
   endfunction
 
@@ -936,7 +997,11 @@ module tb_hub_top;
         end
 
         // resets and waits
-        "rst": if (read_args(1)) hub_reset(int'(arg[0]));
+        "rst":
+        if (read_args(1)) begin
+          hub_reset(int'(arg[0]));
+          place_ref = release_at;
+        end
         "rstbg": if (read_args(2)) reset_bg(int'(arg[0]), int'(arg[1]));
         "rstpg": if (read_args(3)) reset_on_program(int'(arg[0]), int'(arg[1]), 4, arg[2]);
         "erst": if (read_args(2)) engine_reset(arg[0][NENG-1:0], int'(arg[1]));
@@ -1158,6 +1223,38 @@ module tb_hub_top;
         "rd": if (read_args(4)) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][1:0]);
         "poll": if (read_args(4)) poll(arg[0][15:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
         "accclr": longest_access = 0;
+        "ref": place_ref = access_at;
+        "learn": if (read_args(3)) learn_edge(int'(arg[0]), arg[1][0], longint'(arg[2]));
+        "learnv": if (read_args(1)) place_event = longint'(arg[0]);
+        "place": if (read_args(1)) place_at(longint'(arg[0]) - PLACE_BIAS);
+        "rdk":
+        if (read_args(5)) begin
+          apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[3][1:0]);
+          kept[int'(arg[4])] = last_rdata;
+        end
+        "cond": if (read_args(4)) cond_eval(int'(arg[0]), int'(arg[1]), arg[2][31:0], arg[3][31:0]);
+        "wrc":
+        if (read_args(4)) begin
+          cond_seen[cond_flag]++;
+          apb_write(arg[0][15:0], arg[1][31:0], 4'hF, cond_flag ? arg[2][0] : arg[3][0]);
+        end
+        "rdc":
+        if (read_args(7)) begin
+          cond_seen[cond_flag]++;
+          if (cond_flag) apb_read(arg[0][15:0], arg[1][31:0], arg[2][31:0], arg[5][1:0]);
+          else apb_read(arg[0][15:0], arg[3][31:0], arg[4][31:0], arg[6][1:0]);
+        end
+        "condis":
+        if (read_args(1) && cond_flag != arg[0][0]) begin
+          fail($sformatf("kept condition %0d, expected %0d", cond_flag, arg[0][0]));
+        end
+        "condboth": begin
+          if (cond_seen[0] == 0 || cond_seen[1] == 0) begin
+            fail($sformatf("kept condition true %0d and false %0d times, expected both",
+                           cond_seen[1], cond_seen[0]));
+          end
+          cond_seen = '{0, 0};
+        end
         "apbtdo":
         if (read_args(4)) apb_after_shift(int'(arg[0]), arg[1][0], arg[2][15:0], arg[3][31:0]);
         "ordchk":

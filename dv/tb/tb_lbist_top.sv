@@ -798,6 +798,17 @@ module tb_lbist_top;
     if (tap_scanning) seen_trst_tck[tck === 1'b1] = 1'b1;
   end
 
+  // Transfers placed at a cycle counted from a reference (the release of rst_ni or
+  // the first access cycle of a transfer) and a port event learnt in an earlier pass
+  // over the same stimulus. Offsets are written with PLACE_BIAS added.
+  localparam longint PLACE_BIAS = 'h1000;
+  longint access_at;
+  longint place_ref;
+  longint place_event;
+  logic [31:0] kept[int];
+  bit cond_flag;
+  int unsigned cond_seen[2];
+
   // commands
   int fd;
   logic [255:0] arg[NARGS];
@@ -829,6 +840,7 @@ module tb_lbist_top;
                            bit expected_err);
     bit err;
     #1;
+    access_at = cycle + 1;
     u_apb.write_strb(addr, data, strb, err);
     if (err !== expected_err) begin
       fail($sformatf("write %h data %h strobe %h: pslverr %0d, expected %0d", addr, data, strb,
@@ -840,6 +852,7 @@ module tb_lbist_top;
   // transfer's psel_o <= 0 would otherwise win over the next setup.
   task automatic apb_read(logic [11:0] addr, output logic [31:0] data, output bit err);
     #1;
+    access_at = cycle + 1;
     u_apb.read(addr, data, err);
   endtask
 
@@ -917,6 +930,55 @@ module tb_lbist_top;
     repeat (offset) @(posedge clk);
   endtask
 
+  task automatic learn_edge(int code, int seg, logic value, longint limit);
+    longint start;
+    bit other;
+    start = cycle;
+    other = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (port_level(code, seg) !== value) other = 1'b1;
+      else if (other) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("port %0d of segment %0d did not change to %b within %0d cycles", code,
+                       seg, value, limit));
+        @(posedge clk);
+        return;
+      end
+    end
+    place_event = cycle - place_ref;
+    $display("port %0d of segment %0d is %b from cycle %0d of the reference", code, seg, value,
+             place_event);
+    @(posedge clk);
+  endtask
+
+  // returns just after the edge that begins the setup cycle of a transfer whose
+  // first access cycle is the target
+  task automatic place_at(longint offset);
+    longint target;
+    target = place_ref + place_event + offset;
+    if (cycle > target - 1) begin
+      fail($sformatf("transfer at offset %0d of the event is %0d cycles late", offset,
+                     cycle - target + 1));
+      return;
+    end
+    while (cycle < target - 1) @(posedge clk);
+  endtask
+
+  function automatic void cond_eval(int op, int slot, logic [31:0] mask, logic [31:0] value);
+    bit term;
+    if (!kept.exists(slot)) begin
+      fail($sformatf("no read kept in slot %0d", slot));
+      return;
+    end
+    term = (kept[slot] & mask) == value;
+    case (op)
+      0: cond_flag = term;
+      1: cond_flag = cond_flag && term;
+      default: cond_flag = cond_flag || term;
+    endcase
+  endfunction
+
   // accesses and resets beside the command stream
   int unsigned bg_busy;
   int bg_err;
@@ -981,6 +1043,7 @@ module tb_lbist_top;
         "rst": begin
           if (read_args(1)) reset_pulse(int'(arg[0]));
           u_jobs.set_timeout(1024);
+          place_ref = cycle;
           wait_cycle = 1'b0;
         end
         "romclr": begin
@@ -1038,11 +1101,15 @@ module tb_lbist_top;
         end
 
         // registers
-        "wr": if (read_args(3)) apb_write(arg[0][11:0], arg[1][31:0], 4'hf, arg[2][0]);
+        "wr", "wrn": begin
+          if (read_args(3)) apb_write(arg[0][11:0], arg[1][31:0], 4'hf, arg[2][0]);
+          wait_cycle = command == "wr";
+        end
         "wrs": if (read_args(4)) apb_write(arg[0][11:0], arg[1][31:0], arg[2][3:0], arg[3][0]);
-        "rd":
-        if (read_args(4)) begin
+        "rd", "rdk":
+        if (read_args(command == "rdk" ? 5 : 4)) begin
           apb_read(arg[0][11:0], data, err);
+          if (command == "rdk") kept[int'(arg[4])] = data;
           if (((data ^ arg[1][31:0]) & arg[2][31:0]) !== '0) begin
             fail($sformatf("read of %h: expected %h care %h seen %h", arg[0][11:0], arg[1][31:0],
                            arg[2][31:0], data));
@@ -1052,6 +1119,42 @@ module tb_lbist_top;
           end
         end
         "poll": if (read_args(4)) poll(arg[0][11:0], arg[1][31:0], arg[2][31:0], longint'(arg[3]));
+        "cond": begin
+          if (read_args(4)) cond_eval(int'(arg[0]), int'(arg[1]), arg[2][31:0], arg[3][31:0]);
+          wait_cycle = 1'b0;
+        end
+        "wrc":
+        if (read_args(4)) begin
+          cond_seen[cond_flag]++;
+          apb_write(arg[0][11:0], arg[1][31:0], 4'hf, cond_flag ? arg[2][0] : arg[3][0]);
+        end
+        "rdc":
+        if (read_args(5)) begin
+          logic [31:0] value;
+          logic [31:0] care;
+          cond_seen[cond_flag]++;
+          value = cond_flag ? arg[1][31:0] : arg[3][31:0];
+          care = cond_flag ? arg[2][31:0] : arg[4][31:0];
+          apb_read(arg[0][11:0], data, err);
+          if (((data ^ value) & care) !== '0 || err !== 1'b0) begin
+            fail($sformatf("read of %h with the kept condition %0d: expected %h care %h seen %h err %0d",
+                           arg[0][11:0], cond_flag, value, care, data, err));
+          end
+        end
+        "condis": begin
+          if (read_args(1) && cond_flag != arg[0][0]) begin
+            fail($sformatf("kept condition %0d, expected %0d", cond_flag, arg[0][0]));
+          end
+          wait_cycle = 1'b0;
+        end
+        "condboth": begin
+          if (cond_seen[0] == 0 || cond_seen[1] == 0) begin
+            fail($sformatf("kept condition true %0d and false %0d times, expected both",
+                           cond_seen[1], cond_seen[0]));
+          end
+          cond_seen = '{0, 0};
+          wait_cycle = 1'b0;
+        end
 
         // monitors
         "monclr": recs.delete();
@@ -1109,6 +1212,22 @@ module tb_lbist_top;
           if (read_args(5)) begin
             wait_port(int'(arg[0]), int'(arg[1]), arg[2][0], int'(arg[3]), longint'(arg[4]));
           end
+          wait_cycle = 1'b0;
+        end
+        "ref": begin
+          place_ref = access_at;
+          wait_cycle = 1'b0;
+        end
+        "learn": begin
+          if (read_args(4)) learn_edge(int'(arg[0]), int'(arg[1]), arg[2][0], longint'(arg[3]));
+          wait_cycle = 1'b0;
+        end
+        "learnv": begin
+          if (read_args(1)) place_event = longint'(arg[0]);
+          wait_cycle = 1'b0;
+        end
+        "place": begin
+          if (read_args(1)) place_at(longint'(arg[0]) - PLACE_BIAS);
           wait_cycle = 1'b0;
         end
         "rstbg": begin
@@ -1295,6 +1414,11 @@ module tb_lbist_top;
     win_fall = -1;
     bg_busy = 0;
     bg_err = 0;
+    access_at = 0;
+    place_ref = 0;
+    place_event = 0;
+    cond_flag = 1'b0;
+    cond_seen = '{0, 0};
     x_mask = '0;
     x_hits = 0;
     cases_run = 0;
