@@ -288,6 +288,19 @@ test in ``dv/jtag``.
                                      both capture modes
    ``lbist_error_refused``           refused starts and writes over APB and the TAP           small
    ``lbist_error_starts_meet``       APB and TAP starts that meet                             small
+   ``lbist_refuse_post_end``         START and ``STATUS`` at each cycle from three before to  small
+                                     three after the rise of ``logic_ready_o``, at the end of
+                                     a POST by a test and by a NOT_RUN, and in cycles 1 to 3
+                                     after a release without POST
+   ``lbist_refuse_run_end``          START, ``RUN_CFG``, ``ENTRY1``, ABORT, ``STATUS`` and    small
+                                     ``RUN_STATUS`` at each cycle around the end of a
+                                     software run that ends PASS, NOT_RUN, ABORTED, DEFERRED
+                                     for a live segment and DEFERRED for a time-out
+   ``lbist_refuse_dump_end``         the same around the end of a dump run emptied before its mixed
+                                     release and of one ended by its last pop, and
+                                     ``DUMP_POP`` at each cycle around the first slice
+   ``lbist_defer_slice_end``         START, ``RUN_CFG``, ``STATUS`` and ``EVENT`` at each     small
+                                     cycle around the end of a slice's window
    ``lbist_reset_mid_test``          ``rst_ni`` at each step of a test                        small
    ``lbist_reset_trst_mid_test``     TRST at each step of a test, the run carries on          small
    ``lbist_reset_mid_traffic``       ``rst_ni`` across APB and TAP accesses in flight         small
@@ -297,6 +310,34 @@ test in ``dv/jtag``.
    JTAG test                         OpenOCD over ``remote_bitbang`` runs a test through the  small
                                      TAP and reads the status, the signature and a dump slice
    ================================= ======================================================== =======
+
+The four cases above place one transfer at a chosen cycle from a port event:
+the rise of ``logic_ready_o``, the fall of ``qsc_req_o`` that follows the
+decision of a run or a slice, the rise of ``qsc_ack_i`` for a window that is
+given back, or the rise of ``seg_iso_o``. For a time-out the event is the cycle
+that the specification counts from the START. A first pass over the stimulus finds the cycle of the event,
+counted from the release of ``rst_ni`` or from the first access cycle of a
+transfer, and every later pass repeats the same stimulus up to a transfer
+whose first access cycle is the event's cycle plus the offset. Each offset
+takes one pass for a ``STATUS`` read and one for each command. A read is taken
+to show the registers as they stand in the first cycle of its access phase,
+at whose end a write acts. Where the specification gives the cycle of the
+change, the ``STATUS``, ``RUN_STATUS`` and ``EVENT`` reads are checked
+against it. A command is then checked against the read of the same offset: it
+is refused exactly while that read shows a refusing condition, and taken and
+carried out, with the reference model's outcome and signature, from the first
+offset at which it does not. ``DUMP_POP`` pops exactly when ``DUMP_INFO`` at
+the same offset shows ``VALID``. Each sweep across a refusal must see both
+outcomes.
+
+A transfer from the APB port can follow another in the third cycle after the
+first acts at the earliest, so the cycles just after a START and just after
+the last pop of a dump run are not reached. The end of a run by its last pop
+is therefore checked from the third cycle after the pop on. The cycle in which
+a bridge access reaches the register file is not specified, so no transfer is
+placed through the TAP. An ABORT acts in the cycle of its ``pready_o``, and
+one that acts in the cycle that decides a waiting run as DEFERRED may give
+either outcome.
 
 The testbench measures from the ports the period of every pattern, the
 strobes between capture groups, the captures of every test, the fixed cost
