@@ -218,6 +218,17 @@ the small one.
                                                                       write of its word one cycle a step
                                  ``hub_serve_window_meet``            a fuse request walked over a store window
                                                                       write of its word one cycle a step
+   16    refusal boundaries      ``hub_refuse_load_end``              commands and window accesses at each cycle
+                                                                      from three before to two after the rise of
+                                                                      ``repair_ready_o``, after ``rst_ni`` and
+                                                                      after a RELOAD
+                                 ``hub_refuse_command_end``           the same around the DONE event of a COLLECT
+                                                                      and of a PROGRAM
+                                 ``hub_refuse_periodic_due``          commands and window writes at each cycle
+                                                                      around the cycle in which a periodic collect
+                                                                      falls due
+                                 ``hub_load_done_at_ready``           ``LOAD_DONE`` with ``repair_ready_o`` after
+                                                                      ``rst_ni`` and after a RELOAD
    ===== ======================= ==================================== ==============================================
 
 The JTAG and hierarchy cases run on ``dv/tb/tb_hub_jtag.sv``, the latter
@@ -258,6 +269,26 @@ its word, which the COLLECT after it leaves because the write set HELD, and a
 window write after the COLLECT is refused with ``CMD_REJECT``. Both orders
 must be seen. ``hub_reset_trst_bridge`` accepts a COLLECT that ran once or not
 at all in each step and needs at least one that ran.
+
+Group 16 places one transfer at a chosen cycle from an output event: the rise
+of ``repair_ready_o``, the rise of ``irq_o`` for the DONE event of a command, or
+the first engine bus select of a periodic collect. A first pass finds the
+cycle of the event, counted from the release of ``rst_ni`` or from the first
+access cycle of a write, and each later pass, on a fresh reset, repeats the
+stimulus up to a transfer whose first access cycle is the event's cycle plus
+the offset. A read is taken to show the registers as they stand in the first
+cycle of its access phase, at whose end a write acts. ``STATUS`` is read at
+each offset and, around the end of a load, checked against the cycle of
+``repair_ready_o`` together with ``FUSE_NEXT``. A command or window access at
+the same offset must be refused exactly while that read shows a load or a
+running command, except in the one cycle in which a periodic collect that has
+fallen due is held, and taken otherwise. The model gives the registers and
+store words after each outcome, and the case checks those of the outcome that
+the read called for. The DONE event of a COLLECT or a PROGRAM must not show
+while ``STATUS`` shows the command busy, because software that waits for it
+writes the next command at once. Each sweep must see both outcomes. No bridge
+access is placed, because the cycle in which it reaches the register file is
+not specified.
 
 The capture of the access segment holds the address of the last launched
 access, which the specification leaves open until the first access after the
