@@ -175,35 +175,45 @@ module cmb_regs #(
   assign prog_open   = ~run_active & ~post_active & (hw_i.mem_ready | hw_i.wait_release);
 
   // effective last row of a software run
-  logic [SPAN_W-1:0] span;
-  logic [SPAN_W-1:0] span_last;
-  logic [ ROW_W-1:0] eff_hi;
-
-  always_comb begin
+  function automatic logic [ROW_W-1:0] last_row(logic [NUM_MACROS-1:0] mask, logic phys,
+                                                logic [ROW_W-1:0] hi);
+    logic [SPAN_W-1:0] span;
+    logic [SPAN_W-1:0] span_last;
     span = '0;
     for (int unsigned i = 0; i < NUM_MACROS; i++) begin
-      if (mask_q[i] && SPAN_W'(macro_depth(CFG, i)) > span) span = SPAN_W'(macro_depth(CFG, i));
+      if (mask[i] && SPAN_W'(macro_depth(CFG, i)) > span) span = SPAN_W'(macro_depth(CFG, i));
     end
-    if (run_cfg_q[CFG_PHYS]) span = span + SPAN_W'(2);
+    if (phys) span = span + SPAN_W'(2);
     span_last = span - SPAN_W'(1);
-    eff_hi = ({1'b0, addr_hi_q} < span_last) ? addr_hi_q : span_last[ROW_W-1:0];
-  end
+    return ({1'b0, hi} < span_last) ? hi : span_last[ROW_W-1:0];
+  endfunction
+
+  logic [ROW_W-1:0] eff_hi;
+
+  assign eff_hi = last_row(mask_q, run_cfg_q[CFG_PHYS], addr_hi_q);
+
+  // ADDR_LO above the effective last row, or MASK zero. Each macro's depth is compared with
+  // ADDR_LO on its own, so the check is not a chain through every macro as the search is.
+  function automatic logic range_check(logic [NUM_MACROS-1:0] mask, logic phys,
+                                       logic [ROW_W-1:0] lo, logic [ROW_W-1:0] hi);
+    logic [NUM_MACROS-1:0] fits;
+    for (int unsigned i = 0; i < NUM_MACROS; i++) begin
+      fits[i] = SPAN_W'(lo) < SPAN_W'(macro_depth(CFG, i)) + (phys ? SPAN_W'(2) : SPAN_W'(0));
+    end
+    return lo > hi || (mask & fits) == '0;
+  endfunction
 
   // The row range of a software run is registered so that the START check does not sit behind
-  // the depth search. Its inputs are registers that a START can follow two cycles later at the
-  // earliest.
+  // the depth search. A START can follow a write of the other port in the next cycle, so the
+  // range is kept both as the registers stand and as the write of the cycle leaves them, and
+  // the flop of an accepted write picks one.
   logic [ROW_W-1:0] eff_hi_q;
-  logic             range_bad_q;
+  logic             range_held_q;
+  logic             range_written_q;
+  logic             wrote_q;
+  logic             range_bad;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eff_hi_q    <= '0;
-      range_bad_q <= 1'b1;
-    end else begin
-      eff_hi_q    <= eff_hi;
-      range_bad_q <= addr_lo_q > eff_hi;
-    end
-  end
+  assign range_bad = wrote_q ? range_written_q : range_held_q;
 
   // macros named by a mask write
   logic [COUNT_W-1:0] mask_count;
@@ -256,7 +266,7 @@ module cmb_regs #(
     unique case (acc_index)
       IDX_CTRL: begin
         rule_refuse = acc_wdata[CTRL_START] &
-            (run_active | post_active | ~hw_i.start_ok | ~|mask_q | range_bad_q);
+            (run_active | post_active | ~hw_i.start_ok | ~|mask_q | range_bad);
       end
       IDX_RUN_CFG, IDX_SKIP, IDX_ADDR_LO, IDX_ADDR_HI, IDX_CMP_MASK0, IDX_CMP_MASK1,
           IDX_CMP_MASK2: begin
@@ -322,6 +332,35 @@ module cmb_regs #(
 
   assign refuse = acc_valid & (~mapped | (acc_write & (~writable | ~acc_strb_ok | rule_refuse)));
   assign wr_ok  = acc_valid & acc_write & ~refuse;
+
+  // range as the write of this cycle would leave it
+  logic range_written;
+
+  always_comb begin
+    logic [NUM_MACROS-1:0] mask;
+    logic                  phys;
+    logic [     ROW_W-1:0] lo;
+    logic [     ROW_W-1:0] hi;
+    mask = (acc_index == IDX_MASK) ? acc_wdata[NUM_MACROS-1:0] : mask_q;
+    phys = (acc_index == IDX_RUN_CFG) ? acc_wdata[CFG_PHYS] : run_cfg_q[CFG_PHYS];
+    lo = (acc_index == IDX_ADDR_LO) ? acc_wdata[ROW_W-1:0] : addr_lo_q;
+    hi = (acc_index == IDX_ADDR_HI) ? acc_wdata[ROW_W-1:0] : addr_hi_q;
+    range_written = range_check(mask, phys, lo, hi);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eff_hi_q        <= '0;
+      range_held_q    <= 1'b1;
+      range_written_q <= 1'b1;
+      wrote_q         <= 1'b0;
+    end else begin
+      eff_hi_q        <= eff_hi;
+      range_held_q    <= range_check(mask_q, run_cfg_q[CFG_PHYS], addr_lo_q, addr_hi_q);
+      range_written_q <= range_written;
+      wrote_q         <= wr_ok;
+    end
+  end
 
   // events
   logic [NUM_EVENTS-1:0] event_set;
@@ -598,6 +637,12 @@ module cmb_regs #(
                    tap_req_i.valid && !tap_ack_o |=> tap_req_i.valid && $stable(
       tap_req_i
   ));
+
+  // a START is refused on the documented rule, with the range of the registers of this cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   acc_valid && acc_write && acc_strb_ok && acc_index == IDX_CTRL &&
+                   acc_wdata[CTRL_START] |-> refuse == (run_active || post_active ||
+                   !hw_i.start_ok || mask_q == '0 || addr_lo_q > eff_hi));
 
   // one access a cycle, start only from an accepted write
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(apb_access && tap_access));

@@ -60,6 +60,7 @@ module cmb_sched #(
     output logic rep_run_ack_o,
     // status
     output logic post_busy_o,
+    output logic fuse_wait_o,
     output logic post_fail_o,
     output logic post_done_evt_o,
     output logic mem_ready_o,
@@ -169,6 +170,7 @@ module cmb_sched #(
   logic abort_hold_q;
   logic sw_prelaunch;
   logic sw_ending;
+  logic post_end;
   logic start_ok_q;
   logic sw_end;
   logic sw_end_aborted;
@@ -364,7 +366,12 @@ module cmb_sched #(
     end
   end
 
-  // start_ok is registered to keep the run state off the register file's accept path
+  // POST or the fuse load hands over to WAIT_RELEASE or READY at the end of this cycle
+  assign post_end = (state_q == SCHED_FUSE && fuse_done_i && !post_en_i) ||
+      (state_q == SCHED_SETTLE && !ana_busy_i && settle_q == '0);
+
+  // start_ok is registered to keep the run state off the register file's accept path. It is
+  // loaded from the next state and run, so it rises in the cycle in which POST_BUSY falls.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_active_q   <= 1'b0;
@@ -382,8 +389,8 @@ module cmb_sched #(
       sw_streams_q  <= '0;
       sw_tables_q   <= 1'b0;
     end else begin
-      start_ok_q <= (state_q == SCHED_WAIT_RELEASE || state_q == SCHED_READY) && !sw_take &&
-          !(sw_active_q && !sw_ending);
+      start_ok_q <= (state_q == SCHED_WAIT_RELEASE || state_q == SCHED_READY || post_end) &&
+          !sw_take && !(sw_active_q && !sw_ending);
 
       if (sw_take) begin
         sw_active_q <= 1'b1;
@@ -573,6 +580,7 @@ module cmb_sched #(
   assign post_busy_o = (state_q == SCHED_FUSE) || (state_q == SCHED_LOAD) ||
       (state_q == SCHED_ISSUE) || (state_q == SCHED_RUN) || (state_q == SCHED_REPAIR) ||
       (state_q == SCHED_SETTLE);
+  assign fuse_wait_o = (state_q == SCHED_FUSE);
   assign post_fail_o = post_fail_q;
   assign post_done_evt_o = post_done_evt_q;
   assign mem_ready_o = mem_ready_q;
@@ -604,6 +612,9 @@ module cmb_sched #(
 
   a_sw_start_allowed :
   assert property (sw_start_i |-> start_ok_o);
+
+  a_start_ok_status :
+  assert property (start_ok_o == (!post_busy_o && !sw_busy_o));
 
   a_abort_only_software :
   assert property (march_abort_o |-> sw_busy_o && sw_launched_q);

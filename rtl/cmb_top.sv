@@ -194,6 +194,7 @@ module cmb_top
   cmb_cap_data_t [            NM-1:0]                 cap;
 
   logic                                               post_busy;
+  logic                                               fuse_wait;
   logic                                               post_fail;
   logic                                               post_done_evt;
   logic                                               mem_ready;
@@ -350,7 +351,9 @@ module cmb_top
     regs_hw.post_done_evt = post_done_evt;
     regs_hw.mem_ready     = mem_ready;
     regs_hw.wait_release  = wait_release;
-    regs_hw.fuse_busy     = fuse_busy;
+    // The scheduler leaves its fuse state in the cycle after the load is done. FUSE_BUSY covers
+    // that cycle too, so that POST_BUSY is never shown alone when POST is disabled.
+    regs_hw.fuse_busy     = fuse_busy | fuse_wait;
     regs_hw.fuse_err_evt  = fuse_err_evt;
     regs_hw.start_ok      = start_ok;
     regs_hw.capture       = capture;
@@ -487,6 +490,7 @@ module cmb_top
       .rep_cmp_mask_i  (rep_cmp_mask),
       .rep_run_ack_o   (rep_run_ack),
       .post_busy_o     (post_busy),
+      .fuse_wait_o     (fuse_wait),
       .post_fail_o     (post_fail),
       .post_done_evt_o (post_done_evt),
       .mem_ready_o     (mem_ready),
@@ -813,6 +817,12 @@ module cmb_top
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_ready_o |=> mem_ready_o);
   a_no_start_before_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) regs_sw.start |-> start_ok);
+  a_start_ok_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !post_busy && !regs_hw.fuse_busy && !sw_busy |-> start_ok);
+  a_no_post_busy_without_post :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !post_en_i && post_busy |-> regs_hw.fuse_busy);
   for (genvar h = 0; h < NH; h++) begin : g_tt_checks
     a_no_march_in_transparent :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(march_mode[h] && tt_sel[h]));
