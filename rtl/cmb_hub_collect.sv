@@ -21,6 +21,7 @@ module cmb_hub_collect
     input logic                ready_i,
     input logic                other_busy_i,
     input logic                cmd_write_i,
+    input logic                hold_i,
 
     // engines
     input logic [NENG-1:0] eng_rst_ni,
@@ -39,6 +40,7 @@ module cmb_hub_collect
 
     // results
     output logic                        busy_o,
+    output logic                        armed_o,
     output logic                        periodic_o,
     output logic [NENG-1:0][MACROS-1:0] unrep_o,
     output logic                        done_o,
@@ -113,14 +115,16 @@ module cmb_hub_collect
   logic                                   go_periodic;
   logic                                   go;
 
-  // A periodic collect is armed for one cycle before it starts, and a command written in the
-  // cycle it was armed takes its place. Only then is the collect shown as busy, so the register
-  // file never refuses a command for a collect that it could not see.
+  // A due periodic collect is armed for one cycle, in which it shows as busy, before it starts.
+  // A command or window write that the register file takes in that cycle or the one before goes
+  // first, and the collect waits for its end.
   assign period_on = period_i != '0;
   assign reach = period_on && ready_i && ({1'b0, count_q} + 1'b1 >= {1'b0, period_i});
-  assign arm = due_q && phase_q == C_IDLE && ready_i && !other_busy_i && !start_i && !cmd_write_i;
+  assign arm = due_q && phase_q == C_IDLE && ready_i && !other_busy_i && !start_i && !cmd_write_i &&
+      !hold_i;
   assign go_ctrl = start_i && (phase_q == C_IDLE || phase_q == C_ARM);
-  assign go_periodic = phase_q == C_ARM && ready_i && !other_busy_i && !start_i && !cmd_write_i;
+  assign go_periodic = phase_q == C_ARM && ready_i && !other_busy_i && !start_i && !cmd_write_i &&
+      !hold_i;
   assign go = go_ctrl || go_periodic;
 
   // The counter is loaded with two at a collect start, so that with the registered due flag and
@@ -462,6 +466,7 @@ module cmb_hub_collect
   end
 
   assign busy_o     = phase_q != C_IDLE;
+  assign armed_o    = phase_q == C_ARM;
   assign periodic_o = phase_q == C_ARM || (phase_q != C_IDLE && periodic_q);
   assign unrep_o    = unrep_q;
 
@@ -502,6 +507,7 @@ module cmb_hub_collect
 
   // a collect only starts when no other command runs and ends with its done
   assert property (@(posedge clk_i) disable iff (!rst_ni) go_periodic |-> !other_busy_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) go_periodic |-> !hold_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> phase_q == C_IDLE);
   assert property (@(posedge clk_i) disable iff (!rst_ni) phase_q == C_IDLE |-> st_q == S_IDLE && !dec_q);
   // verilator lint_on SYNCASYNCNET

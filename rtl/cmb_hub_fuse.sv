@@ -148,8 +148,6 @@ module cmb_hub_fuse
   op_e launch_op;
 
   // events
-  logic load_done_q;
-  logic load_err_q;
   logic prog_done_q;
   logic prog_fail_q;
   logic fuse_full_q;
@@ -241,15 +239,11 @@ module cmb_hub_fuse
       pass_q       <= 1'b0;
       repair_q     <= '0;
       header_q     <= '0;
-      load_done_q  <= 1'b0;
-      load_err_q   <= 1'b0;
       prog_done_q  <= 1'b0;
       prog_fail_q  <= 1'b0;
       fuse_full_q  <= 1'b0;
       parity_err_q <= 1'b0;
     end else begin
-      load_done_q  <= 1'b0;
-      load_err_q   <= 1'b0;
       prog_done_q  <= 1'b0;
       prog_fail_q  <= 1'b0;
       fuse_full_q  <= 1'b0;
@@ -302,8 +296,6 @@ module cmb_hub_fuse
           cmd_q       <= CMD_NONE;
           ready_q     <= 1'b1;
           fuse_next_q <= load_next_q;
-          load_done_q <= 1'b1;
-          load_err_q  <= (err_cnt_q != '0);
         end
 
         // walk to the next dirty word in store order; an abort before the first record
@@ -604,8 +596,9 @@ module cmb_hub_fuse
   assign cmd_o          = cmd_q;
   assign fuse_next_o    = fuse_next_q;
   assign load_err_cnt_o = err_cnt_q;
-  assign load_done_o    = load_done_q;
-  assign load_err_o     = load_err_q;
+  // the load's events come in its last cycle, so that the registered events rise with ready_o
+  assign load_done_o    = state_q == ST_LOAD_END;
+  assign load_err_o     = load_done_o && err_cnt_q != '0;
   assign prog_done_o    = prog_done_q;
   assign prog_fail_o    = prog_fail_q;
   assign fuse_full_o    = fuse_full_q;

@@ -187,6 +187,7 @@ package cmb_hub_pkg;
     logic [PERIOD_W-1:0]           collect_period;
     logic                          period_we;
     logic                          window_busy;
+    logic                          collect_hold;
   } cmb_hub_regs_out_t;
 
   // register file inputs: state and one-cycle events of the units
@@ -196,6 +197,7 @@ package cmb_hub_pkg;
     logic                                 fuse_busy;
     cmb_hub_cmd_e                         fuse_cmd;
     logic                                 collect_busy;
+    logic                                 collect_armed;
     logic                                 collect_periodic;
     logic [FUSE_NEXT_W-1:0]               fuse_next;
     logic [LOAD_ERR_W-1:0]                load_err_cnt;

@@ -91,6 +91,17 @@ module cmb_hub_regs
   localparam int unsigned CTRL_RELOAD = 2;
   localparam int unsigned CTRL_ABORT = 3;
 
+  // a write that a due periodic collect gives way to when it is taken: a command other than ABORT,
+  // or a store window write
+  function automatic logic holds_collect(logic [INDEX_W-1:0] index, logic [31:0] wdata);
+    logic ctrl_cmd;
+    logic store_word;
+    ctrl_cmd = index == IDX_CTRL && wdata inside {32'h1, 32'h2, 32'h4};
+    store_word = index[INDEX_W-1:INDEX_W-2] == GRP_STORE && 32'(index[7:5]) < NENG &&
+        32'(index[4:0]) < MACROS;
+    return ctrl_cmd || store_word;
+  endfunction
+
   // register state
   logic         [    NENG-1:0] mask_q;
   logic         [PERIOD_W-1:0] period_q;
@@ -121,6 +132,7 @@ module cmb_hub_regs
   logic         [        31:0] apb_wdata_q;
   logic                        apb_strb_ok_q;
   logic                        apb_unmapped_q;
+  logic                        apb_hold_q;
   logic                        apb_pass_q;
   logic         [REGION_W-1:0] region;
   logic                        region_pass;
@@ -163,6 +175,8 @@ module cmb_hub_regs
       apb_wdata_q    <= pwdata_i;
       apb_strb_ok_q  <= pstrb_i == 4'hF;
       apb_unmapped_q <= region_unmapped;
+      apb_hold_q     <= pwrite_i && pstrb_i == 4'hF && !region_unmapped &&
+          holds_collect(paddr_i[11:2], pwdata_i);
     end
   end
 
@@ -261,9 +275,12 @@ module cmb_hub_regs
   logic         busy;
   cmb_hub_cmd_e cmd;
 
+  // A due periodic collect in its armed cycle shows as busy but refuses nothing, and it gives way
+  // to a command or window write taken in that cycle.
   assign load_active = regs_i.loading || !regs_i.ready;
-  assign cmd_active = regs_i.collect_busy || regs_i.fuse_busy || cmd_pend_q;
-  assign busy = cmd_active;
+  assign cmd_active = (regs_i.collect_busy && !regs_i.collect_armed) || regs_i.fuse_busy ||
+      cmd_pend_q;
+  assign busy = cmd_active || regs_i.collect_armed;
 
   always_comb begin
     if (regs_i.collect_busy) cmd = CMD_COLLECT;
@@ -445,6 +462,17 @@ module cmb_hub_regs
     end
   end
 
+  // writes that hold off a due periodic collect
+  // The term reaches the collector's start and the engine bus master, so the APB part is decoded
+  // in the setup phase and neither part goes through the access select. It equals a command start
+  // or a window write start.
+  logic tap_hold;
+  logic collect_hold;
+
+  assign tap_hold = bus_req_i.write && holds_collect(bus_req_i.addr[11:2], bus_req_i.wdata);
+  assign collect_hold = ((apb_access && apb_hold_q) || (tap_access && tap_hold)) && !cmd_active &&
+      !load_active;
+
   // commands
   // An accepted command counts as running from its write until its unit shows it, so a second
   // command or a window write in between is refused.
@@ -493,6 +521,7 @@ module cmb_hub_regs
     regs_o.collect_period         = period_q;
     regs_o.period_we              = period_we_q;
     regs_o.window_busy            = !win_free && win_write_q;
+    regs_o.collect_hold           = collect_hold;
   end
 
   // responses
@@ -610,6 +639,9 @@ module cmb_hub_regs
                    regs_o.collect || regs_o.prog || regs_o.reload |-> $past(
       cmd_start
   ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   collect_hold == (cmd_start || (win_start && acc_write)));
 
   // window writes only while no command or load runs
   assert property (@(posedge clk_i) disable iff (!rst_ni)

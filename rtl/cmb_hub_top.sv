@@ -125,6 +125,7 @@ module cmb_hub_top
   logic                          fuse_parity_evt;
   logic                          serve_parity_evt;
   logic                          collect_busy;
+  logic                          collect_armed;
   logic                          collect_periodic;
   logic                          collect_done_evt;
   logic                          collect_err_evt;
@@ -301,6 +302,7 @@ module cmb_hub_top
       .ready_i        (fuse_ready),
       .other_busy_i   (fuse_busy | regs_out.window_busy),
       .cmd_write_i    (regs_out.prog | regs_out.reload),
+      .hold_i         (regs_out.collect_hold),
       .eng_rst_ni     (eng_rst_ni),
       .held_i         (held),
       .ebus_req_o     (collect_req),
@@ -309,6 +311,7 @@ module cmb_hub_top
       .store_gnt_i    (store_gnt[USER_COLLECT]),
       .store_rsp_i    (store_rsp[USER_COLLECT]),
       .busy_o         (collect_busy),
+      .armed_o        (collect_armed),
       .periodic_o     (collect_periodic),
       .unrep_o        (unrep),
       .done_o         (collect_done_evt),
@@ -349,6 +352,7 @@ module cmb_hub_top
     regs_in.fuse_busy        = fuse_busy;
     regs_in.fuse_cmd         = fuse_cmd;
     regs_in.collect_busy     = collect_busy;
+    regs_in.collect_armed    = collect_armed;
     regs_in.collect_periodic = collect_periodic;
     regs_in.fuse_next        = fuse_next;
     regs_in.load_err_cnt     = load_err_cnt;
