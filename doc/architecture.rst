@@ -273,8 +273,12 @@ Several paths are registered or restructured to meet the clock. The APB
 request is registered in the setup phase and decoded there into block and
 word selects, so the read mux is an AND-OR of registered selects (a
 transfer whose setup phase falls in reset is taken in its first access cycle
-and gets a second wait state). The row range of a software run is registered
-so that the START check does not wait for the depth search. The analyzer's
+and gets a second wait state). The START check reads a registered verdict
+on the row range of a software run, so it does not wait for the check of
+every macro's depth. The verdict is kept both for the registers as they stand
+and for the registers as the write of the cycle leaves them, and a flop set
+by an accepted write picks the second, so a START from the other port in the
+next cycle is judged by the new values. The analyzer's
 allocation registers the picked rows before it places them. The spare-row
 write is registered, as the collar section describes. The engine's write
 enable selects between two words that are already column-shifted, so it
