@@ -267,15 +267,15 @@ RTL.
 | transparent pass over one history macro, 50% random idle slots on both ports | 32,768 cycles, no engine stall | 18,321 cycles, every engine access in its own cycle | `make test` (`tt_pass_time`, `tt_traffic`) |
 | same, regular alternating idle slots | 32,768 cycles | 16,409 cycles | `make test` (`tt_pass_time`) |
 | analyzer repairable verdict against the exhaustive solver, 2,000 random maps | 98% | 100% (2,000 of 2,000) | `make test` (bira maps) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +38.8 ps (`clk_i`), +174.2 ps (port to port), no path failing | `make synth` |
-| paths between `tck_i` and `clk_i`, bounded at one `clk_i` period, before layout | 0 ps or more | +1,894.3 ps (48 endpoints from `tck_i`), +1,774.6 ps (354 endpoints from `clk_i`) | `make synth` |
-| functional path through a collar, worst, before layout | 625 ps | 450.7 ps (history write enable) | `make synth` |
-| cells, registers | not set | 152,558 cells, 37,693 registers | `make synth` |
-| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +397.9 ps (slow) and +511.7 ps (fast), hold +44.8 ps and +17.8 ps, no unrouted net, no DRC violation, 29,030 cells, paths between `tck_i` and `clk_i` +1,850.1 ps (slow) and +1,969.7 ps (fast) | `make pnr` |
-| layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells | `make pnr` |
-| functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps) | `make pnr` |
-| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 15 s and `cmb_collar_hist` in 2 s | `make pnr` |
-| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 11 s (25,512 cells) | `make netlist` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +163.2 ps (`clk_i`), +70.4 ps (port to port), no path failing | `make synth` |
+| paths between `tck_i` and `clk_i`, bounded at one `clk_i` period, before layout | 0 ps or more | +1,892.0 ps (48 endpoints from `tck_i`), +1,785.9 ps (354 endpoints from `clk_i`) | `make synth` |
+| functional path through a collar, worst, before layout | 625 ps | 554.5 ps (history write enable) | `make synth` |
+| cells, registers | not set | 152,144 cells, 37,695 registers | `make synth` |
+| layout, `cmb_top_small`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +399.2 ps (slow) and +512.8 ps (fast), hold +51.6 ps and +21.9 ps, no unrouted net, no DRC violation, 29,344 cells, paths between `tck_i` and `clk_i` +1,841.1 ps (slow) and +1,968.9 ps (fast) | `make pnr` |
+| layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells (from the layout before the last changes, which do not reach this design, so it was not laid out again) | `make pnr` |
+| functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps), from the same earlier layout | `make pnr` |
+| routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 11 s and `cmb_collar_hist` in 2 s (earlier layout) | `make pnr` |
+| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 10 s (25,712 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,750 of 2,797), 96.9% of branches (952 of 982) | `make coverage` |
@@ -290,10 +290,10 @@ RTL.
 | fixed cost of one test beyond its patterns, in POST, slices and software runs, ROM answering within four cycles | at most `L*D+2G+64` cycles | every measured test within it, at least 29 cycles to spare (default POST, segment 0: 933 of 962) | `make test` (`lbist_fixed_cost`, `lbist_fixed_cost_short`, `lbist_mixed_slices`, `lbist_post_full`) |
 | signatures and verdicts against the reference model, 200 random cases with and without one injected fault | every case agrees | 200 of 200 (120 small, 80 mixed configuration) | `make test` (`lbist_random`, `lbist_random_mixed`) |
 | MISR width | at least 32 bits | 32 bits | configuration |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +237.1 ps (`clk_i`), paths between `tck_i` and `clk_i` +1,901.6 ps and +1,868.1 ps, 7,681 cells, 1,919 registers | `make synth` |
-| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +377.3 ps (slow) and +493.6 ps (fast), hold +40.8 ps and +30.4 ps, no unrouted net, no DRC violation, 9,033 cells, paths between `tck_i` and `clk_i` +1,880.3 ps (slow) and +1,984.7 ps (fast) | `make pnr` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +225.7 ps (`clk_i`), paths between `tck_i` and `clk_i` +1,900.1 ps and +1,868.1 ps, 7,676 cells, 1,919 registers | `make synth` |
+| layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +368.2 ps (slow) and +488.3 ps (fast), hold +37.9 ps and +25.9 ps, no unrouted net, no DRC violation, 8,953 cells, paths between `tck_i` and `clk_i` +1,884.1 ps (slow) and +1,988.0 ps (fast) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 5 s | `make pnr` |
-| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 4 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
+| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 3 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
 | line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
@@ -313,10 +313,12 @@ RTL.
 | POST of a full memory BIST fed by the hub beside seven engines loading | 56,000 cycles | 51,500 cycles, worst fuse answer 10 cycles | `make test` (`hub_post_mbist_seven_engines`) |
 | random traffic against the reference model | every transaction agrees | 280 transactions in six cases on fixed seeds, small and default configuration, all agree | `make test` (`hub_random_*`) |
 | scan path, link rules, hierarchy two levels deep, OpenOCD | every case passes | 18 JTAG and system cases and the OpenOCD test pass | `make test` (`hub_jtag_*`, `hub_system_*`, hub OpenOCD) |
-| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +44.9 ps (`clk_i`), +147.3 ps (ports), paths between `tck_i` and `clk_i` +1,891.7 ps and +1,893.1 ps, 10,054 cells, 2,131 registers | `make synth` |
-| layout of `cmb_hub_top` with its store macro, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +136.8 ps (slow) and +223.0 ps (fast), hold +53.0 ps and +20.9 ps, no unrouted net, no DRC violation, 12,797 cells, paths between `tck_i` and `clk_i` +1,898.9 ps (slow) and +1,998.1 ps (fast) | `make pnr` |
-| TDO return through the bypass chain, slow corner | 2 ns of the half TCK period | 1,077.2 ps (+922.8 ps) | `make pnr` |
-| routed netlist equal to its RTL | proved | proved in 10 s | `make pnr` |
+| worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +44.0 ps (`clk_i`), +133.0 ps (ports), paths between `tck_i` and `clk_i` +1,900.5 ps and +1,836.1 ps, 10,054 cells, 2,130 registers | `make synth` |
+| layout of `cmb_hub_top` with its store macro, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +126.3 ps (slow) and +220.6 ps (fast), hold +51.2 ps and +22.4 ps, no unrouted net, no DRC violation, 12,748 cells, paths between `tck_i` and `clk_i` +1,876.3 ps (slow) and +1,986.9 ps (fast) | `make pnr` |
+| TDO return through the bypass chain, `port_tdo_i` to `tdo_o`, slow corner | 2 ns (10% of the TCK period at 50 MHz) | 1,065.1 ps (+934.9 ps) | `make pnr` |
+| TMS forwarding, `tms_i` to `port_tms_o`, slow corner | 1 ns (5% of the TCK period) | 83.2 ps (+916.8 ps) | `make pnr` |
+| `port_tms_o` and `port_trst_no` from the hub's own TCK registers, slow corner | 5 ns after the falling edge (25% of the period) | +4,632.8 ps | `make pnr` |
+| routed netlist equal to its RTL | proved | proved in 8 s | `make pnr` |
 | synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 8 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
 | line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,077 of 1,083), 98.6% of branches (433 of 439) | `make coverage` |
 | test plan cover points | all | 41 of 41 | `make coverage` |
@@ -342,9 +344,11 @@ skipped, limited or over their aim:
   and 1,490 s beside it in the first run and 1,849 s and 1,824 s in the second.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
-- The memory BIST's margin before layout on `clk_i` is small (+38.8 ps, from
-  the register file's APB request to the compare mask) and moves between
-  synthesis runs, because synthesis trades spare slack for area.
+- The memory BIST's margins before layout move between synthesis runs,
+  because synthesis trades spare slack for area: the last run gave +163.2 ps
+  on `clk_i` (+38.8 ps in the run before, from the register file's APB request
+  to the compare mask) and +70.4 ps on the ports, on the history write enable
+  through a collar (+174.2 ps before), which no change reached.
 - Every path between `tck_i` and `clk_i` is bounded at one `clk_i` period,
   which the handshakes of the bridge allow. The bound is far above the
   crossing paths as built, so it rules out an unbounded crossing word but does
@@ -386,11 +390,6 @@ skipped, limited or over their aim:
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
-- The scheduler's START acceptance is a registered copy of its state, so by
-  a reading of the RTL a START written in the first cycle after the fuse load
-  or POST ends may be refused although `STATUS` already shows both done. No
-  case writes a START in that cycle, so this is neither confirmed nor ruled
-  out.
 
 Logic BIST:
 
@@ -433,9 +432,10 @@ Test-access and repair-data hub:
   (`FORMAL_SKIP`) and only `make formal` runs it, with its 3,600 s limit per
   task. Its property runs as SVA in every hub case. Both replace the store RAM with one that
   returns any word. The link proofs hold `clk_i` stopped.
-- The hub's margin before layout is small (+44.9 ps on `clk_i`), and one
-  synthesis run missed by 2 ps on the path from `eng_pready_i` into the bus
-  master. Every layout met, the last with +136.8 ps.
+- The hub's margin before layout is small (+44.0 ps on `clk_i`, from
+  `psel_i` to the engine bus's write data), and one earlier synthesis run
+  missed by 2 ps on the path from `eng_pready_i` into the bus master. Every
+  layout met, the last with +126.3 ps.
 - The fuse answers are gated by `eng_rst_ni` without a flop, so `eng_rst_ni`
   must arrive within 35% of the cycle, and the scan path assumes for every TAP
   on a port a clock-to-TDO of at most 2 ns and TMS, TDI and TRST taken 6 ns
@@ -453,6 +453,18 @@ Test-access and repair-data hub:
   the TAPs behind the hub until the first access. `hub_reset_trst_bridge`
   therefore leaves the check of unknown outputs off for its first scan after
   TRST.
+- The scan figures close at three boundaries with nothing to spare: a root's
+  TMS at a child hub, a child's TMS at its TAPs, and a child's TDO through the
+  root to the host. The wiring and the TCK skew between blocks must fit inside
+  each block's own figures, and no check here measures them.
+- By a reading of the RTL, not checked by a case: a `COLLECT_PERIOD` write
+  taken in the cycle in which a due periodic collect is held, or in the two
+  cycles before it, does not stop that collect from starting. The
+  specification says that such a write drops a collect that is due and
+  waiting but not from which cycle a collect counts as due.
+- `COLLECT_DONE` and `PROG_DONE` show one cycle after `STATUS` clears BUSY.
+  The specification gives no cycle for them, so the cases check only that
+  neither shows while BUSY is set.
 - The link unit testbench (`tb_hub_link`) runs in the simulator of record
   only. Its Verilator build did not finish within 25 minutes, so the unit
   runner skips it there and says so.
