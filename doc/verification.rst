@@ -252,6 +252,18 @@ there between scans, and it fails when the stimulus comes too late for that.
 It can also move the next rising TCK edge to a given offset from a rising
 ``clk_i`` edge.
 
+A TAP write can be placed against an APB write. The scan stops in Exit1-DR,
+the rising TCK edge into Update-DR is moved to a given phase after a rising
+``clk_i`` edge, and the first access cycle of the APB write falls a given
+number of cycles from that edge. The specification does not give the cycle in
+which a bridge access reaches the register file, so the model runs both orders
+and the stimulus carries the steps of each answer, as for a START at the end
+of the fuse load. The order itself is found by a second pair placed the same
+way, a write of one register from each port, whose value read back names the
+port that wrote first. A placed START must give the answer of that order, and
+the order must switch once over the offsets, from the APB write first to the
+TAP write first.
+
 Tests
 -----
 
@@ -332,6 +344,21 @@ Tests
                              START is refused exactly where ``STATUS`` shows
                              the run active, and an accepted run ends as the
                              model
+   ``start_range_race``      reduced configuration, a TAP write of ``ADDR_LO``,
+                             ``ADDR_HI``, ``MASK`` or ``RUN_CFG`` against an
+                             APB START, and the same APB writes against a TAP
+                             START, at each cycle from 6 to 19 after the
+                             Update-DR edge and at three TCK phases: writes
+                             that make the row range bad or good, ``MASK``
+                             zero, a shallower macro and the PHYS bit. A
+                             START that acts first is judged by the old
+                             values and, if accepted, refuses the write, and
+                             one that acts second is judged by the new
+                             values. Each answer (``PSLVERR`` or ACC_ERR) and
+                             ``CMD_REJECT`` are as the model gives, and an
+                             accepted run ends on the rows of its values,
+                             which a stuck cell in each range shows in the
+                             capture
    ``dr08_trst_update``      TRST at 21 delays after Update-DR of a TAP write,
                              the register holds the old or the new value and the
                              bridge works afterwards

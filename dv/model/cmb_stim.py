@@ -35,6 +35,10 @@ TT_WORD_END = 32
 # cycles from the last raise to the writes of a calibration
 CALIBRATION_GAP = 16
 
+# a TAP write against an APB write: the rising TCK edge into Update-DR, in ps
+# after a rising clk_i edge
+RACE_PHASE = 500
+
 # cycles from a request to the grant under the testbench's default scheduler
 QSC_SLACK = 16
 QSC_TIMEOUT_RESET = 1024
@@ -86,6 +90,7 @@ class Test:
         self.answer_count = 0
         self.apart = None
         self.open_answers = {}
+        self.answer_checks = {}
 
     # output
 
@@ -168,6 +173,7 @@ class Test:
         self.qsc_fresh = True
         self.apart = None
         self.open_answers.clear()
+        self.answer_checks.clear()
 
     def reset_accesses(self, addr, data=0, write=False, tap_addr=cm.SKIP, tap_data=0,
                        first=None, pre=4, cycles=40):
@@ -542,6 +548,8 @@ class Test:
             self._take_state(sides[err])
             mark = len(self.lines)
             self.emit("when", answer, err, 0)
+            for other, other_err in self.answer_checks.pop((answer, err), ()):
+                self.emit("ans", other, other_err)
             steps(self)
             self.lines[mark] = f"when {answer:x} {err:x} {len(self.lines) - mark - 1:x}"
         self.apart = answer
@@ -553,6 +561,90 @@ class Test:
         refusing = cm.ST_RUN_BUSY | cm.ST_POST_BUSY | cm.ST_FUSE_BUSY
         self.emit("agree", refusing, len(pairs),
                   *[v for offset, read, write in pairs for v in (offset & ones(32), read, write)])
+
+    # a TAP write placed against an APB write
+
+    def _race(self, offset, tap, apb, phase_ps):
+        """Emit the placed pair and return the answer numbers of the APB and the TAP
+        write."""
+        places, length = self.tap.layout()
+        if "access" not in places:
+            raise ModelError("a placed TAP write needs SIB access open")
+        sibs = sum(1 << places["sib_" + name]
+                   for name, is_open in zip(("status", "access", "diag"), self.tap.sibs)
+                   if is_open)
+        (tap_addr, tap_data), (apb_addr, apb_data) = tap, apb
+        go = 1 | 1 << 1 | (tap_addr >> 2 & 0x3FF) << 2 | (tap_data & ones(32)) << 12
+        apb_answer, tap_answer = self._answer(), self._answer()
+        self.emit("race", length, sibs | go << places["access"], sibs, places["access"],
+                  places["access"] + 1, phase_ps, offset & ones(32), tap_addr, apb_addr,
+                  apb_data & ones(32), apb_answer, tap_answer)
+        return apb_answer, tap_answer
+
+    def race(self, offset, tap, apb, phase_ps=RACE_PHASE):
+        """A TAP write and an APB write, each (addr, data), with the first access cycle
+        of the APB write offset cycles from the clk_i cycle in which the TAP's
+        Update-DR edge falls. The register file may take either first, so the model
+        runs both orders, and answers() gives the steps after each. The answer
+        branched on is the first of the APB's and the TAP's that the order changes.
+        Returns that answer and its value with the APB write first."""
+        base = self._state()
+        sides = []
+        for apb_first in (True, False):
+            state = copy.deepcopy(base)
+            model, tap_state = state[0], state[2]
+            if apb_first:
+                apb_err = model.write(*apb)
+                tap_err = model.write(*tap)
+            else:
+                tap_err = model.write(*tap)
+                apb_err = model.write(*apb)
+            tap_state.acc_err = bool(tap_err)
+            tap_state.last_addr = tap[0] >> 2 & 0x3FF
+            sides.append((apb_err, tap_err, state))
+        apb_answer, tap_answer = self._race(offset, tap, apb, phase_ps)
+        (apb_early, tap_early, early), (apb_late, tap_late, late) = sides
+        if apb_early != apb_late:
+            answer, checks = apb_answer, ((tap_answer, tap_early), (tap_answer, tap_late))
+            first_err, second_err = apb_early, apb_late
+        elif tap_early != tap_late:
+            answer, checks = tap_answer, ((apb_answer, apb_early), (apb_answer, apb_late))
+            first_err, second_err = tap_early, tap_late
+        else:
+            raise ModelError("both orders of the placed writes give the same answers")
+        self.open_answers[answer] = {first_err: early, second_err: late}
+        self.answer_checks[(answer, first_err)] = (checks[0],)
+        self.answer_checks[(answer, second_err)] = (checks[1],)
+        return answer, first_err
+
+    def race_order(self, offset, addr, tap_data, apb_data, phase_ps=RACE_PHASE):
+        """A TAP and an APB write of one register placed as race() places them, both
+        taken, and a read of the register that shows which went first. The case
+        resets next. Returns the answer of the read."""
+        for first, second in ((apb_data, tap_data), (tap_data, apb_data)):
+            model = copy.deepcopy(self.model)
+            if model.write(addr, first) or model.write(addr, second):
+                raise ModelError(f"a write of {addr:#x} is refused in the order of register "
+                                 "writes")
+        apb_answer, tap_answer = self._race(offset, (addr, tap_data), (addr, apb_data),
+                                            phase_ps)
+        self.emit("ans", apb_answer, 0)
+        self.emit("ans", tap_answer, 0)
+        self.tap.acc_err = False
+        self.tap.last_addr = addr >> 2 & 0x3FF
+        read = self._answer()
+        self.emit("rdans", addr, read)
+        self.apart = read
+        return read
+
+    def race_agree(self, steps):
+        """Each (offset, read, value, answer, first_err): the read of race_order() shows
+        value exactly when the answer of race() at the same offset is first_err, and
+        the order switches once over the offsets, from the APB first to the TAP
+        first."""
+        self.emit("raceagree", len(steps),
+                  *[v for offset, read, value, answer, first_err in steps
+                    for v in (offset & ones(32), read, value, answer, first_err)])
 
     def check_results(self, macros=None):
         model = self.model

@@ -356,9 +356,15 @@ module tb_top;
   longint event_now[NUM_EVENTS];
   longint event_before[NUM_EVENTS];
 
-  // answers of the APB transfers timed to port events
+  // answers of the APB transfers timed to port events and of the TAP and APB
+  // accesses placed against each other
   bit answer_err[int];
   logic [31:0] answer_data[int];
+  string answer_what[int];
+  bit answer_tap[int];
+
+  // TCK cycles in Run-Test/Idle after a placed TAP write before its answer is polled
+  localparam int unsigned RACE_IDLE = 6;
 
   function automatic bit event_high(int unsigned e);
     if (e < NM) return fuse_req === 1'b1 && fuse_addr === 5'(e);
@@ -2302,6 +2308,135 @@ module tb_top;
     end
   endtask
 
+  // A TAP write and an APB write placed against each other. The DR scan stops in
+  // Exit1-DR, the rising TCK edge into Update-DR is moved to phase_ps after a
+  // rising clk_i edge, and the first access cycle of the APB write falls offset
+  // cycles from the cycle that this clk_i edge opens. After RACE_IDLE TCK cycles in
+  // Run-Test/Idle the access segment is scanned until BUSY reads zero, and both
+  // answers are kept.
+  task automatic race(int len, logic [255:0] din, logic [255:0] poll_din, int busy_pos,
+                      int err_pos, int unsigned phase_ps, int offset, logic [11:0] tap_addr,
+                      logic [11:0] apb_addr, logic [31:0] apb_data, int unsigned apb_answer,
+                      int unsigned tap_answer);
+    logic out;
+    logic [255:0] dout;
+    logic [31:0] rdata;
+    longint rise_at;
+    longint target;
+    longint anchor;
+    longint first;
+    int unsigned tries;
+    bit err;
+    string step;
+    step = $sformatf("%0d", offset);
+    if (offset >= 0) step = {"+", step};
+
+    // Capture-DR, Shift-DR, Exit1-DR
+    u_tap.clock(1'b1, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    u_tap.clock(1'b0, 1'b0, out);
+    shift_bits(len, din);
+
+    fork
+      begin
+        u_tap.clock(1'b1, 1'b0, out);
+        u_tap.idle(RACE_IDLE);
+      end
+      begin
+        @(negedge tck);
+        rise_at = longint'($time) + longint'(u_tap.half_period_ps);
+        @(posedge clk);
+        #1;
+        first = cycle;
+        target = longint'($time) - 1 + longint'(phase_ps);
+        anchor = first;
+        while (target <= rise_at || anchor + offset - 1 < first) begin
+          target += 2 * CLK_HALF_PS;
+          anchor++;
+        end
+        u_tap.delay_rise(int'(target - rise_at));
+        while (cycle < anchor + offset - 1) begin
+          @(posedge clk);
+          #1;
+        end
+        u_apb.transfer(1'b1, apb_addr, apb_data, 4'hf, rdata, err);
+      end
+    join
+
+    tries = 0;
+    do begin
+      scan_dr(len, poll_din, dout);
+      tries++;
+    end while (dout[busy_pos] !== 1'b0 && tries < 64);
+    if (dout[busy_pos] !== 1'b0) fail($sformatf("BUSY still set after %0d scans", tries));
+
+    answer_err[apb_answer] = err;
+    answer_err[tap_answer] = dout[err_pos];
+    answer_what[apb_answer] = $sformatf("APB write of %h at %s", apb_addr, step);
+    answer_what[tap_answer] = $sformatf("TAP write of %h at %s", tap_addr, step);
+    answer_tap[apb_answer] = 1'b0;
+    answer_tap[tap_answer] = 1'b1;
+    $display("%0t ps: APB write of %h at %s, pslverr %0d; TAP write of %h, ACC_ERR %0d", $time,
+             apb_addr, step, err, tap_addr, dout[err_pos]);
+  endtask
+
+  task automatic answer_check(int unsigned answer, bit expected);
+    if (!answer_err.exists(answer)) begin
+      fail($sformatf("no answer %0d to check", answer));
+    end else if (answer_err[answer] !== expected) begin
+      fail($sformatf("%s: %s %0d, expected %0d", answer_what[answer],
+                     answer_tap[answer] ? "ACC_ERR" : "pslverr", answer_err[answer], expected));
+    end
+  endtask
+
+  task automatic answer_read(logic [11:0] addr, int unsigned answer);
+    logic [31:0] data;
+    bit err;
+    apb_read(addr, data, err);
+    answer_err[answer] = err;
+    answer_data[answer] = data;
+    if (err) fail($sformatf("read of %h answered with pslverr", addr));
+  endtask
+
+  // For each offset in order, a pair of writes to one register read back (the
+  // TAP's value read back when the APB write went first) against the answer of a
+  // placed pair with a START. Both must tell the same order, and the order must
+  // switch once over the offsets, from the APB first to the TAP first.
+  task automatic race_agree();
+    int offset[$];
+    bit apb_first[$];
+    int unsigned switches;
+    bit by_value;
+    bit by_answer;
+    if (!read_args(1)) return;
+    for (int n = 0, total = int'(arg[0]); n < total; n++) begin
+      if (!read_args(5)) return;
+      if (!answer_err.exists(int'(arg[1])) || !answer_err.exists(int'(arg[3]))) begin
+        fail($sformatf("race agree: answers %0d and %0d not both taken", arg[1], arg[3]));
+        return;
+      end
+      by_value = answer_data[int'(arg[1])] == arg[2][31:0];
+      by_answer = answer_err[int'(arg[3])] == arg[4][0];
+      $display("offset %0d: %s first by the read back %h, %s first by the %s",
+               int'(arg[0][31:0]), by_value ? "APB" : "TAP", answer_data[int'(arg[1])],
+               by_answer ? "APB" : "TAP", answer_what[int'(arg[3])]);
+      if (by_value != by_answer) begin
+        fail($sformatf("%s: %s %0d, but the two writes at that place went %s first",
+                       answer_what[int'(arg[3])],
+                       answer_tap[int'(arg[3])] ? "ACC_ERR" : "pslverr",
+                       answer_err[int'(arg[3])], by_value ? "APB" : "TAP"));
+      end
+      offset.push_back(int'(arg[0][31:0]));
+      apb_first.push_back(by_value);
+    end
+    switches = 0;
+    foreach (apb_first[n]) if (n > 0 && apb_first[n] != apb_first[n-1]) switches++;
+    if (offset.size() == 0 || !apb_first[0] || apb_first[$] || switches != 1) begin
+      fail($sformatf("the order does not switch once from APB first to TAP first over %0d to %0d",
+                     offset.size() ? offset[0] : 0, offset.size() ? offset[$] : 0));
+    end
+  endtask
+
   // the first requests against two expected orders, each {tables, streams}
   task automatic qsc_either();
     logic [NSTREAM:0] first[$];
@@ -2708,6 +2843,15 @@ module tb_top;
         end
         "when": answer_when();
         "agree": answers_agree();
+        "race":
+        if (read_args(12)) begin
+          race(int'(arg[0]), arg[1], arg[2], int'(arg[3]), int'(arg[4]), int'(arg[5]),
+               int'(arg[6][31:0]), arg[7][11:0], arg[8][11:0], arg[9][31:0], int'(arg[10]),
+               int'(arg[11]));
+        end
+        "ans": if (read_args(2)) answer_check(int'(arg[0]), arg[1][0]);
+        "rdans": if (read_args(2)) answer_read(arg[0][11:0], int'(arg[1]));
+        "raceagree": race_agree();
         "ttorder": if (read_args(3)) tt_order(int'(arg[0]), longint'(arg[1]), int'(arg[2]));
         "ttmoves": if (read_args(2)) tt_moves(longint'(arg[0]), int'(arg[1]));
         "eccwait": while (u_ecc.busy()) @(posedge clk);
