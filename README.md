@@ -275,7 +275,7 @@ RTL.
 | layout, `cmb_collar_hist`, slow and fast corners | as above | setup +294.9 ps (slow) and +475.3 ps (fast), hold +29.4 ps and +21.0 ps, no unrouted net, no DRC violation, 6,387 cells (from the layout before the last changes, which do not reach this design, so it was not laid out again) | `make pnr` |
 | functional path through the laid-out collar, worst, slow corner | 625 ps | 309 ps (port-to-port slack +315.9 ps), from the same earlier layout | `make pnr` |
 | routed netlists equal to their RTL | proved | both proved, `cmb_top_small` in 11 s and `cmb_collar_hist` in 2 s (earlier layout) | `make pnr` |
-| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 10 s (25,712 cells) | `make netlist` |
+| synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 7 s (25,712 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,750 of 2,797), 96.9% of branches (952 of 982) | `make coverage` |
@@ -293,7 +293,7 @@ RTL.
 | worst setup slack at 480 MHz, ASAP7 slow corner, before layout | 0 ps or more | +225.7 ps (`clk_i`), paths between `tck_i` and `clk_i` +1,900.1 ps and +1,868.1 ps, 7,676 cells, 1,919 registers | `make synth` |
 | layout of `cmb_lbist_top`, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | setup +368.2 ps (slow) and +488.3 ps (fast), hold +37.9 ps and +25.9 ps, no unrouted net, no DRC violation, 8,953 cells, paths between `tck_i` and `clk_i` +1,884.1 ps (slow) and +1,988.0 ps (fast) | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 5 s | `make pnr` |
-| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 3 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
+| synthesized netlist: equivalence, a POST that fails one faulty segment, reset from X | proved, passes, every control output known | proved in 2 s; `lbist_post_full`, `lbist_fixed_cost` and `lbist_dump_long_chain` pass; every control output known in three reset runs | `make netlist` |
 | line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
@@ -319,7 +319,7 @@ RTL.
 | TMS forwarding, `tms_i` to `port_tms_o`, slow corner | 1 ns (5% of the TCK period) | 83.2 ps (+916.8 ps) | `make pnr` |
 | `port_tms_o` and `port_trst_no` from the hub's own TCK registers, slow corner | 5 ns after the falling edge (25% of the period) | +4,632.8 ps | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 8 s | `make pnr` |
-| synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 8 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
+| synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 5 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
 | line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,077 of 1,083), 98.6% of branches (433 of 439) | `make coverage` |
 | test plan cover points | all | 41 of 41 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
@@ -344,11 +344,11 @@ skipped, limited or over their aim:
   and 1,490 s beside it in the first run and 1,849 s and 1,824 s in the second.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
-- The memory BIST's margins before layout move between synthesis runs,
-  because synthesis trades spare slack for area: the last run gave +163.2 ps
-  on `clk_i` (+38.8 ps in the run before, from the register file's APB request
-  to the compare mask) and +70.4 ps on the ports, on the history write enable
-  through a collar (+174.2 ps before), which no change reached.
+- The memory BIST's margins before layout (`make synth` in the measured
+  results) are thin and move between synthesis runs by up to about 125 ps,
+  also on paths that no change reached, because synthesis trades spare slack
+  for area. The port-to-port margin lies on the history write enable through a
+  collar.
 - Every path between `tck_i` and `clk_i` is bounded at one `clk_i` period,
   which the handshakes of the bridge allow. The bound is far above the
   crossing paths as built, so it rules out an unbounded crossing word but does
@@ -432,10 +432,10 @@ Test-access and repair-data hub:
   (`FORMAL_SKIP`) and only `make formal` runs it, with its 3,600 s limit per
   task. Its property runs as SVA in every hub case. Both replace the store RAM with one that
   returns any word. The link proofs hold `clk_i` stopped.
-- The hub's margin before layout is small (+44.0 ps on `clk_i`, from
-  `psel_i` to the engine bus's write data), and one earlier synthesis run
-  missed by 2 ps on the path from `eng_pready_i` into the bus master. Every
-  layout met, the last with +126.3 ps.
+- The hub's margin before layout on `clk_i` is small (`make synth` in the
+  measured results, from `psel_i` to the engine bus's write data), and one
+  earlier synthesis run missed by 2 ps on the path from `eng_pready_i` into
+  the bus master. Every layout met.
 - The fuse answers are gated by `eng_rst_ni` without a flop, so `eng_rst_ni`
   must arrive within 35% of the cycle, and the scan path assumes for every TAP
   on a port a clock-to-TDO of at most 2 ns and TMS, TDI and TRST taken 6 ns
