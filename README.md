@@ -278,9 +278,9 @@ RTL.
 | synthesized `cmb_top_small` netlist equal to its RTL | proved | proved in 7 s (25,712 cells) | `make netlist` |
 | top-level test through a fault, its analysis and its repair on that netlist | passes | `netlist_repair` passes, as do `reset_small` and `tt_small` | `make netlist` |
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
-| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,750 of 2,797), 96.9% of branches (952 of 982) | `make coverage` |
+| line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 31 min 4 s and 42 min 27 s in two runs, all steps passing (second run: test 1,849 s, coverage 1,824 s, formal 2,547 s, mutants 474 s, side by side; 549 passed, 0 failed) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 24 min 6 s, all steps passing (test 970 s, coverage 1,167 s, formal 1,445 s, mutants 288 s, side by side; 565 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
 
@@ -320,7 +320,7 @@ RTL.
 | `port_tms_o` and `port_trst_no` from the hub's own TCK registers, slow corner | 5 ns after the falling edge (25% of the period) | +4,632.8 ps | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 8 s | `make pnr` |
 | synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 5 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
-| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,077 of 1,083), 98.6% of branches (433 of 439) | `make coverage` |
+| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,080 of 1,086), 98.6% of branches (433 of 439) | `make coverage` |
 | test plan cover points | all | 41 of 41 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
 | mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
@@ -332,16 +332,14 @@ cover point of the three blocks is accepted as missed
 (`dv/tests/known_cover_misses.txt` has no entry). The checks below are
 skipped, limited or over their aim:
 
-- The bridge liveness proof runs in CI but took 941 s and 1,249 s in the last
-  two runs (827 s, 873 s and 580 s in earlier ones), over the five minutes
-  aimed at for one proof. Narrower counters and a shorter bound on the target did not make it
+- The bridge liveness proof runs in CI but took 678 s in the last run (up to
+  1,249 s in earlier ones), over the five minutes aimed at for one proof. Narrower counters and a shorter bound on the target did not make it
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
 - The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run (1,864 s and 2,547 s in the last two runs, of which 803 s and
-  1,199 s were the logic BIST's proofs), so a CI run took 31 and 42 minutes
-  against the aim of half an hour. The lanes of test and coverage took 1,375 s
-  and 1,490 s beside it in the first run and 1,849 s and 1,824 s in the second.
+  a CI run. The last run took 24 minutes, within the aim of half an hour, but
+  earlier runs on a busier machine took 31 and 42 minutes, with the formal
+  lane at up to 2,547 s, so a run can exceed the aim.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margins before layout (`make synth` in the measured
@@ -407,6 +405,11 @@ Logic BIST:
   are not checked against a real engine's scan trees, and the segment model
   stands in for the engine, so no figure here speaks of fault coverage of
   the engine's logic.
+- The specification does not give the outcome of an ABORT that acts in the
+  cycle that decides a waiting run (the block gives DEFERRED for a live
+  segment and ABORTED for a time-out), nor whether `STATUS.DUMP_BUSY` clears
+  with RUN_BUSY at the end of a dump run (it clears one cycle before).
+  `lbist_refuse_run_end` and `lbist_refuse_dump_end` accept either.
 
 Test-access and repair-data hub:
 
