@@ -280,7 +280,7 @@ RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 24 min 6 s, all steps passing (test 970 s, coverage 1,167 s, formal 1,445 s, mutants 288 s, side by side; 565 passed, 0 failed) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 24 min 6 s and 23 min 48 s in two runs, all steps passing (first run: test 970 s, coverage 1,167 s, formal 1,445 s, mutants 288 s, side by side; 565 passed, 0 failed each) | `.ci/run` |
 
 ### Logic BIST
 
@@ -337,7 +337,7 @@ skipped, limited or over their aim:
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
 - The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run. The last run took 24 minutes, within the aim of half an hour, but
+  a CI run. The last two runs took 24 minutes, within the aim of half an hour, but
   earlier runs on a busier machine took 31 and 42 minutes, with the formal
   lane at up to 2,547 s, so a run can exceed the aim.
 - The bridge proofs assume resets at least three clock edges long and eight
