@@ -479,7 +479,13 @@ that falls due is held for one cycle, in which ``STATUS`` shows BUSY and
 PERIODIC. A command or a window write accepted in that cycle, or a command or
 a window write that is running, goes first, and the periodic collect starts
 when it ends. A write of ``COLLECT_PERIOD`` restarts the counter and drops a
-periodic collect that is due and waiting. ``COLLECT_MASK`` is sampled when a
+periodic collect that waits for a command or a window write. A periodic
+collect whose held cycle is the cycle in which the register file takes the
+write, or one of the two cycles after it, still starts. The register file
+takes an APB write in the first cycle of its access phase unless it waits for
+a bridge access (Registers). It takes a bridge write in a cycle between the
+write's Update-DR and the clearing of BUSY in the access segment, which is not
+specified further. ``COLLECT_MASK`` is sampled when a
 collect starts, and both kinds take its engines in ascending order. For each
 engine the collector:
 
@@ -505,7 +511,9 @@ reads did not both end without error and before the reset is not written. A
 repair applied during a collect is taken by the next collect. Transfers follow
 each other with no idle cycle, so a collect of eight ready engines with one
 wait state each, without pass-through traffic, takes about 1,200 cycles and
-ends within 2,000. ``COLLECT_DONE`` is raised at every end of a collect.
+ends within 2,000. ``COLLECT_DONE`` is raised at every end of a collect and
+shows from the cycle after the first one in which ``STATUS`` shows BUSY
+clear.
 
 The ORIGIN rule keeps an engine's stale copy out of the store. After a load
 clears HELD (a RELOAD that mends a parity error, or ``rst_ni``), an engine
@@ -545,7 +553,8 @@ step 1. A second failure of the same word raises ``PROG_FAIL``, sets
 ``hub_err_o``, leaves the word DIRTY and ends the command. Each program step
 writes only its own bits, so no bit outside the target pair is ever written,
 a repair word is written once, and a header is written as its body, then its
-marker, then VOID. ``PROG_DONE`` is raised at every end of PROGRAM.
+marker, then VOID. ``PROG_DONE`` is raised at every end of PROGRAM and shows
+from the cycle after the first one in which ``STATUS`` shows BUSY clear.
 
 A record cut by ``rst_ni`` or by power loss after step 3 or 4 has no marker
 and loads as bad, and one cut after step 6 is complete. Because the marker

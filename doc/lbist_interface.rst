@@ -460,9 +460,13 @@ depends on where the run is in that cycle.
    ================================ =========================================================
    the run is in cycle ``a``        effect of the abort
    ================================ =========================================================
-   waiting for its window, or in    ABORTED at once, no record; a request that has risen
-   the cycle of the acknowledge     stays until the acknowledge and that grant is released
-                                    unused
+   waiting for its window, in the   ABORTED at once, no record; a request that has risen
+   cycle of the acknowledge, or in  stays until the acknowledge and that grant is released
+   the cycle in which its time-out  unused
+   expires
+   in the cycle after an            ignored, the run ends DEFERRED
+   acknowledge that found its
+   segment live
    fetching its entry               ABORTED in the cycle after the sixth response, no
                                     record, the window is released
    isolating (``I`` to ``I+4``)     cycle ``a`` is taken as ``E`` and the release follows
@@ -549,7 +553,9 @@ the test. ``EVENT.ABORTED`` and ``EVENT.RUN_DONE`` are set by software runs,
 ``SEG_EN`` bits at or above ``NSEG`` read zero. ``STATUS.SLICE_BUSY`` is
 high while the window of a slice is requested or held, and
 ``STATUS.DUMP_BUSY`` from the first isolation cycle of a dump run to its
-end. A slice that ends NOT_RUN is not deferred and ends a run of
+end: it falls with ``seg_iso_o``, one cycle before RUN_BUSY, when the run is
+decided there (its FIFO empty or flushed by then), and otherwise with
+RUN_BUSY. A slice that ends NOT_RUN is not deferred and ends a run of
 deferrals.
 
 Refused accesses
