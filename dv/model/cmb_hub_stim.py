@@ -381,6 +381,37 @@ class Test:
             self.wait_idle()
             self.check_hub_either(*models)
 
+    def periodic_passes(self, hub, mask, period):
+        """Boot with a blank array and return prepare() and stop() for passes on a
+        fresh reset with periodic collects of the engines of mask, referenced to the
+        write of COLLECT_PERIOD. stop() turns the period off, waits until no command
+        runs and clears COLLECT_DONE, and makes the same writes to a model hub when
+        given one."""
+        self.fuse_latency(4)
+        self.fuse_clear()
+        self.boot()
+        self.engines_loaded(hub)
+
+        def prepare():
+            self.reset()
+            hub.power_on()
+            self.wait_ready(3_000)
+            for addr, value in ((EVENT, hm.EVENT_MASK), (COLLECT_MASK, mask),
+                                (COLLECT_PERIOD, period)):
+                self.write(addr, value)
+                hub.write(addr, value)
+            self.reference()
+
+        def stop(model=None):
+            self.write(COLLECT_PERIOD, 0)
+            self.wait_idle(5_000)
+            self.write(EVENT, EV_COLLECT_DONE)
+            if model is not None:
+                model.write(COLLECT_PERIOD, 0)
+                model.write(EVENT, EV_COLLECT_DONE)
+
+        return prepare, stop
+
     def check_hub_either(self, hub_true, hub_false, store=True):
         """check_hub against the model hub of each outcome of the condition."""
         for offset in hub_true.register_offsets(store):
