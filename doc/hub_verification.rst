@@ -284,11 +284,27 @@ the same offset must be refused exactly while that read shows a load or a
 running command, except in the one cycle in which a periodic collect that has
 fallen due is held, and taken otherwise. The model gives the registers and
 store words after each outcome, and the case checks those of the outcome that
-the read called for. The DONE event of a COLLECT or a PROGRAM must not show
-while ``STATUS`` shows the command busy, because software that waits for it
-writes the next command at once. Each sweep must see both outcomes. No bridge
-access is placed, because the cycle in which it reaches the register file is
-not specified.
+the read called for. The DONE event of a COLLECT or a PROGRAM must show at an
+offset exactly when ``STATUS`` at the offset before shows BUSY clear.
+``STATUS`` is therefore also read one offset before the first, and BUSY must
+stay clear once it has cleared, so the event never shows beside a busy
+``STATUS``.
+
+In ``hub_period_write_due`` the placed transfer is a write of
+``COLLECT_PERIOD`` with the value that it already holds. The held cycle is the
+first offset at which ``STATUS`` shows BUSY and PERIODIC, so the periodic
+collect must go on exactly when the ``STATUS`` read two offsets after the
+write's offset shows both. ``STATUS`` is read again at offset 4 and two cycles
+before the period has run once more from the write. Both reads must show the
+periodic collect running when it goes on, and no collect when it is dropped,
+which rules out a bus select at the learned cycle and a collect that starts
+less than ``COLLECT_PERIOD`` cycles after the write. A dropped collect must
+then fall due again. The bus select of a collect that goes on is not compared
+with the learned cycle, because the testbench makes only APB accesses depend
+on a kept read.
+
+Each sweep must see both outcomes. No bridge access is placed, because the
+cycle in which it reaches the register file is not specified.
 
 The capture of the access segment holds the address of the last launched
 access, which the specification leaves open until the first access after the

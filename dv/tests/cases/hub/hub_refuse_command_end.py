@@ -11,8 +11,9 @@ FIELD = 0x8040_0000 | 1 << 19 | 0x21 << 8
 def command_end(t, hub, image, name, bits, done, before, slot):
     """Accesses at each offset from the rise of irq_o for the DONE event of a
     command, each on a fresh reset. An access that a running command refuses is
-    judged by a STATUS read at the same offset, and the DONE event must not show
-    while that read shows the command busy."""
+    judged by a STATUS read at the same offset. The DONE event must show exactly
+    from the offset after the first STATUS read with BUSY clear, and never while
+    STATUS shows the command busy."""
     def prepare():
         t.fuse_image(image)
         t.reset()
@@ -30,16 +31,29 @@ def command_end(t, hub, image, name, bits, done, before, slot):
     t.learn("irq", 1, 5_000)
     t.wait_idle()
     t.check_hub(hub)
-    for offset in OFFSETS:
+    for offset in range(OFFSETS[0] - 1, OFFSETS[-1] + 1):
         prepare()
         t.place(offset)
         t.read_keep(hm.STATUS, slot + offset)
         t.wait_idle()
+
+    # BUSY must stay clear once it is clear, and the DONE event must show from
+    # the offset after the first BUSY clear. BUSY clear at the offset itself is
+    # also required, so that the event never shows beside a busy STATUS.
+    for offset in OFFSETS:
+        t.note(f"EVENT at offset {offset}")
         prepare()
         t.place(offset)
-        t.cond(slot + offset, st.ST_BUSY, st.ST_BUSY)
-        t.read_cond(hm.EVENT, 0, done, 0, 0)
+        t.cond(slot + offset - 1, st.ST_BUSY, st.ST_BUSY)
+        t.cond(slot + offset, st.ST_BUSY, 0, op="or")
+        t.cond_is(True)
+        t.cond(slot + offset - 1, st.ST_BUSY, 0)
+        t.cond(slot + offset, st.ST_BUSY, 0, op="and")
+        t.read_cond(hm.EVENT, done, done, 0, done)
         t.wait_idle()
+    t.cond_both()
+
+    for offset in OFFSETS:
         t.guarded_at(hub, prepare, offset, slot + offset)
     t.cond_both()
 
