@@ -296,9 +296,10 @@ test in ``dv/jtag``.
                                      ``RUN_STATUS`` at each cycle around the end of a
                                      software run that ends PASS, NOT_RUN, ABORTED, DEFERRED
                                      for a live segment and DEFERRED for a time-out
-   ``lbist_refuse_dump_end``         the same around the end of a dump run emptied before its mixed
-                                     release and of one ended by its last pop, and
-                                     ``DUMP_POP`` at each cycle around the first slice
+   ``lbist_refuse_dump_end``         the same and ``DUMP_BUSY`` around the end of a dump run  mixed
+                                     emptied before its release and of one ended by its last
+                                     pop, and ``DUMP_POP`` at each cycle around the first
+                                     slice
    ``lbist_defer_slice_end``         START, ``RUN_CFG``, ``STATUS`` and ``EVENT`` at each     small
                                      cycle around the end of a slice's window
    ``lbist_reset_mid_test``          ``rst_ni`` at each step of a test                        small
@@ -333,11 +334,21 @@ outcomes.
 A transfer from the APB port can follow another in the third cycle after the
 first acts at the earliest, so the cycles just after a START and just after
 the last pop of a dump run are not reached. The end of a run by its last pop
-is therefore checked from the third cycle after the pop on. The cycle in which
-a bridge access reaches the register file is not specified, so no transfer is
-placed through the TAP. An ABORT acts in the cycle of its ``pready_o``, and
-one that acts in the cycle that decides a waiting run as DEFERRED may give
-either outcome.
+is therefore checked from the third cycle after the pop on, where
+``STATUS.RUN_BUSY`` and ``STATUS.DUMP_BUSY`` must both read clear, and the
+cycle in which they fall together is not checked. At the end of the dump run
+emptied before its release, ``DUMP_BUSY`` must read clear from the cycle in
+which ``seg_iso_o`` falls and the run is decided, one cycle before
+``RUN_BUSY``. The cycle in which a bridge access reaches the register file is
+not specified, so no transfer is placed through the TAP.
+
+An ABORT acts in the cycle of its ``pready_o``, the cycle after the one that
+its offset names. One that acts while a run waits for its window, in the
+cycle of its acknowledge or in the cycle in which its time-out expires must
+give ABORTED, with ``EVENT.ABORTED`` and no record. One that acts in the
+cycle after an acknowledge that found the segment live must be ignored, and
+the run ends DEFERRED. Every abort that acts after the deciding cycle, or
+past the last strobe of a run that ends PASS, must be ignored as well.
 
 The testbench measures from the ports the period of every pattern, the
 strobes between capture groups, the captures of every test, the fixed cost

@@ -45,8 +45,9 @@ def finish(t, seg, entry):
 
 def emptied_before_release(t, seg, entry, dump):
     """A one-cell segment whose single slice is popped long before seg_iso_o falls
-    (R is 16), so the run ends with its test: the request falls in the cycle after
-    the fall of seg_iso_o, and RUN_STATUS changes with it."""
+    (R is 16), so the run is decided in the cycle in which seg_iso_o falls and the
+    request falls in the next, with RUN_STATUS and RUN_BUSY. DUMP_BUSY falls with
+    seg_iso_o, so it reads clear at offset -1 of the request and RUN_BUSY at 0."""
     index, bits = dump[0]
 
     # the slice is read in the other passes, because R leaves only 19 cycles here
@@ -68,7 +69,8 @@ def emptied_before_release(t, seg, entry, dump):
             t.place(offset)
             slot = 50 + offset
             if action == "status":
-                t.read_keep(st.STATUS, slot, 0 if done else st.ST_RUN_BUSY, st.ST_RUN_BUSY)
+                busy = (0 if done else st.ST_RUN_BUSY) | (st.ST_DUMP_BUSY if offset < -1 else 0)
+                t.read_keep(st.STATUS, slot, busy, RUN_CARE)
             elif action == "run_status":
                 t.read(st.RUN_STATUS, run_status(t, seg, done))
             else:

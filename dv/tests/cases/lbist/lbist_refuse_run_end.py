@@ -75,6 +75,11 @@ class Kind:
     def settle(self):
         self.t.idle(20)
 
+    def aborts(self, offset):
+        """Whether an ABORT placed at offset gives ABORTED. A run that reaches the
+        compare is past its last strobe or over at every offset of the sweep."""
+        return False
+
 
 class Aborted(Kind):
     def start(self):
@@ -87,10 +92,19 @@ class Live(Kind):
     def learn(self):
         self.t.learn("ack", limit=2_000)
 
+    def aborts(self, offset):
+        # an abort acts in the cycle after its place, offset + 2 from the acknowledge,
+        # so -3 meets the acknowledge and -2 the deciding cycle after it
+        return offset < -2
+
 
 class TimedOut(Kind):
     def learn(self):
         self.t.learn_cycles(2 + TIMEOUT)
+
+    def aborts(self, offset):
+        # the time-out expires in the cycle before the event, where an abort at -2 acts
+        return offset <= -2
 
     def settle(self):
         # the late grant is given back before the next pass
@@ -120,28 +134,21 @@ def replay(kind, offset, action, slot):
         else:
             t.write_cond(st.ENTRY0 + 4, 0x5A5A_0001, 0, 1)
 
-    # An accepted START runs the same configuration once more, without the abort.
-    # An ABORT acts in its pready_o cycle, so at offset -2 it meets the cycle that
-    # decides a waiting run, and either outcome is taken there.
+    # an accepted START runs the same configuration once more, without the abort,
+    # and an abort of a waiting run leaves no record
+    aborted = action == "abort" and kind.aborts(offset)
     if action == "start" and done:
         kind.account()
         kind.finish(st.PASS if isinstance(kind, Aborted) else None)
-    elif action == "abort" and kind.waiting and offset <= -2:
-        t.poll(st.RUN_STATUS, st.RS_DONE, st.RS_DONE, 2_000)
-        t.read_keep(st.RUN_STATUS, 999, kind.status(True) & ~7, STATUS_CARE & ~7)
-        t.cond(999, 7, st.ABORTED)
-        if offset == -2:
-            t.cond(999, 7, kind.outcome, op="or")
-        t.cond_is(True)
-        t.cond(999, 7, st.ABORTED)
-        t.read_cond(st.EVENT, st.EV_ABORTED, st.EV_ABORTED, 0, st.EV_ABORTED)
+    elif aborted:
+        t.sw_finish(kind.seg, kind.entry, kind.index, outcome=st.ABORTED, limit=2_000)
         t.check_record(kind.seg)
     else:
         kind.finish()
     if action == "start":
         t.read(st.EVENT, 0 if done else st.EV_CMD_REJECT, st.EV_CMD_REJECT)
     elif action == "abort":
-        t.read(st.EVENT, 0, st.EV_CMD_REJECT | (0 if offset <= -2 else st.EV_ABORTED))
+        t.read(st.EVENT, st.EV_ABORTED if aborted else 0, st.EV_CMD_REJECT | st.EV_ABORTED)
     elif action == "run_cfg":
         t.read(st.RUN_CFG, kind.cfg ^ 1 if done else kind.cfg)
     elif action == "entry":
