@@ -481,11 +481,12 @@ a window write that is running, goes first, and the periodic collect starts
 when it ends. A write of ``COLLECT_PERIOD`` restarts the counter and drops a
 periodic collect that waits for a command or a window write. A periodic
 collect whose held cycle is the cycle in which the register file takes the
-write, or one of the two cycles after it, still starts. The register file
-takes an APB write in the first cycle of its access phase unless it waits for
-a bridge access (Registers). It takes a bridge write in a cycle between the
-write's Update-DR and the clearing of BUSY in the access segment, which is not
-specified further. ``COLLECT_MASK`` is sampled when a
+write, or one of the two cycles after it, still starts, unless a command or a
+window write taken in that held cycle makes it wait: it is then dropped. The
+register file takes an APB write in the first cycle of its access phase
+unless it waits for a bridge access (Registers). It takes a bridge write in a
+cycle between the write's Update-DR and the clearing of BUSY in the access
+segment, which is not specified further. ``COLLECT_MASK`` is sampled when a
 collect starts, and both kinds take its engines in ascending order. For each
 engine the collector:
 

@@ -301,7 +301,10 @@ which rules out a bus select at the learned cycle and a collect that starts
 less than ``COLLECT_PERIOD`` cycles after the write. A dropped collect must
 then fall due again. The bus select of a collect that goes on is not compared
 with the learned cycle, because the testbench makes only APB accesses depend
-on a kept read.
+on a kept read. A command or window write taken in the held cycle after such
+a write, which drops the collect, would have to come through the bridge,
+because an APB transfer cannot follow the write that soon, so no case places
+it.
 
 Each sweep must see both outcomes. No bridge access is placed, because the
 cycle in which it reaches the register file is not specified.

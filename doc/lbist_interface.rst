@@ -553,9 +553,9 @@ the test. ``EVENT.ABORTED`` and ``EVENT.RUN_DONE`` are set by software runs,
 ``SEG_EN`` bits at or above ``NSEG`` read zero. ``STATUS.SLICE_BUSY`` is
 high while the window of a slice is requested or held, and
 ``STATUS.DUMP_BUSY`` from the first isolation cycle of a dump run to its
-end: it falls with ``seg_iso_o``, one cycle before RUN_BUSY, when the run is
-decided there (its FIFO empty or flushed by then), and otherwise with
-RUN_BUSY. A slice that ends NOT_RUN is not deferred and ends a run of
+end. When the FIFO is empty in the last cycle in which ``seg_iso_o`` is high,
+or an abort acts in or before that cycle, it falls with ``seg_iso_o``, one
+cycle before RUN_BUSY, and otherwise with RUN_BUSY. A slice that ends NOT_RUN is not deferred and ends a run of
 deferrals.
 
 Refused accesses

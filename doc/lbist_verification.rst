@@ -339,8 +339,11 @@ is therefore checked from the third cycle after the pop on, where
 cycle in which they fall together is not checked. At the end of the dump run
 emptied before its release, ``DUMP_BUSY`` must read clear from the cycle in
 which ``seg_iso_o`` falls and the run is decided, one cycle before
-``RUN_BUSY``. The cycle in which a bridge access reaches the register file is
-not specified, so no transfer is placed through the TAP.
+``RUN_BUSY``. No case empties the FIFO by a pop that acts around the last
+cycle in which ``seg_iso_o`` is high, where the fall of ``DUMP_BUSY`` moves
+from the one rule to the other, because the ``STATUS`` read that would show
+it comes too soon after the pop. The cycle in which a bridge access reaches
+the register file is not specified, so no transfer is placed through the TAP.
 
 An ABORT acts in the cycle of its ``pready_o``, the cycle after the one that
 its offset names. One that acts while a run waits for its window, in the
