@@ -405,11 +405,10 @@ Logic BIST:
   are not checked against a real engine's scan trees, and the segment model
   stands in for the engine, so no figure here speaks of fault coverage of
   the engine's logic.
-- The specification does not give the outcome of an ABORT that acts in the
-  cycle that decides a waiting run (the block gives DEFERRED for a live
-  segment and ABORTED for a time-out), nor whether `STATUS.DUMP_BUSY` clears
-  with RUN_BUSY at the end of a dump run (it clears one cycle before).
-  `lbist_refuse_run_end` and `lbist_refuse_dump_end` accept either.
+- The simulator of record reports one unique-case violation in the
+  sequencer at time 0 of each logic BIST case, while the state is unknown
+  before the reset acts. The test runners do not fail on such a message; the
+  Verilator runs, built with assertions, fail on any unique-case violation.
 
 Test-access and repair-data hub:
 
@@ -460,14 +459,6 @@ Test-access and repair-data hub:
   TMS at a child hub, a child's TMS at its TAPs, and a child's TDO through the
   root to the host. The wiring and the TCK skew between blocks must fit inside
   each block's own figures, and no check here measures them.
-- By a reading of the RTL, not checked by a case: a `COLLECT_PERIOD` write
-  taken in the cycle in which a due periodic collect is held, or in the two
-  cycles before it, does not stop that collect from starting. The
-  specification says that such a write drops a collect that is due and
-  waiting but not from which cycle a collect counts as due.
-- `COLLECT_DONE` and `PROG_DONE` show one cycle after `STATUS` clears BUSY.
-  The specification gives no cycle for them, so the cases check only that
-  neither shows while BUSY is set.
 - The link unit testbench (`tb_hub_link`) runs in the simulator of record
   only. Its Verilator build did not finish within 25 minutes, so the unit
   runner skips it there and says so.
