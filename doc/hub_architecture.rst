@@ -218,7 +218,11 @@ STATUS shows it, before it starts. A command written in the armed cycle takes
 its place, and a command or store window write that is running holds it off
 until it ends. The counter is loaded with two at every collect start, which
 makes up for the due flag and the armed cycle, so a periodic collect starts
-``COLLECT_PERIOD`` cycles after the last start at the earliest.
+``COLLECT_PERIOD`` cycles after the last start at the earliest. A
+``COLLECT_PERIOD`` write reaches the collector in the cycle after the register
+file takes it and clears the counter and the due flag, but not an arm made in
+that cycle or before. An armed collect therefore still starts, unless it gives
+way in its armed cycle, after which its due flag is gone.
 
 Registers
 ---------
