@@ -280,7 +280,7 @@ RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 24 min 6 s and 23 min 48 s in two runs, all steps passing (first run: test 970 s, coverage 1,167 s, formal 1,445 s, mutants 288 s, side by side; 565 passed, 0 failed each) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 27 min 39 s, all steps passing (test 1,136 s, coverage 1,233 s, formal 1,658 s, mutants 290 s, side by side; 566 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
 
@@ -298,7 +298,7 @@ RTL.
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
 | mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
-| the logic BIST's share of a CI run (first run) | not set | top-level suites 67 s (simulator of record) and 226 s (Verilator), JTAG test 68 s, model checks 4 s, coverage 54 s, proofs 811 s, each beside the memory BIST's runs of its step | `.ci/run` |
+| the logic BIST's share of a CI run | not set | top-level suites 45 s (simulator of record) and 170 s (Verilator), JTAG test 51 s, model checks 4 s, coverage 42 s, proofs 573 s (the sum of its seven tasks), each beside the memory BIST's runs of its step | `.ci/run` |
 
 
 ### Test-access and repair-data hub
@@ -406,8 +406,8 @@ Logic BIST:
   stands in for the engine, so no figure here speaks of fault coverage of
   the engine's logic.
 - The simulator of record reports one unique-case violation in the
-  sequencer at time 0 of each logic BIST case, while the state is unknown
-  before the reset acts. The test runners do not fail on such a message; the
+  sequencer at time 0 of each logic BIST case and of the hub system cases,
+  which hold a logic BIST, while the state is unknown before the reset acts. The test runners do not fail on such a message; the
   Verilator runs, built with assertions, fail on any unique-case violation.
 
 Test-access and repair-data hub:
