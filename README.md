@@ -332,14 +332,16 @@ cover point of the three blocks is accepted as missed
 (`dv/tests/known_cover_misses.txt` has no entry). The checks below are
 skipped, limited or over their aim:
 
-- The bridge liveness proof runs in CI but took 678 s in the last run (up to
-  1,249 s in earlier ones), over the five minutes aimed at for one proof. Narrower counters and a shorter bound on the target did not make it
+- The bridge liveness proof runs in CI but took 790 s in the last run (up to
+  1,249 s in earlier ones), over the five minutes aimed at for one proof.
+  Narrower counters and a shorter bound on the target did not make it
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
 - The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run. The last two runs took 24 minutes, within the aim of half an hour, but
-  earlier runs on a busier machine took 31 and 42 minutes, with the formal
-  lane at up to 2,547 s, so a run can exceed the aim.
+  a CI run. The last run took 28 minutes with the formal lane at 1,658 s,
+  within the aim of half an hour, but earlier runs on a busier machine took
+  31 and 42 minutes, with the formal lane at up to 2,547 s, so a run can
+  exceed the aim.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margins before layout (`make synth` in the measured
