@@ -60,7 +60,7 @@ model:
 	dv/murphi/run.sh $(BUILD)/murphi
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TB)' --elab '$(SIM_ELAB)' --equiv '$(EQUIV_RTL)' --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --all --sim '$(SIM_TB)' --elab '$(SIM_ELAB)' --equiv '$(EQUIV_RTL)' --build $(BUILD)/mutants --jobs $(JOBS)
 
 # each block is measured even when an earlier one misses, and any miss fails the step
 coverage:

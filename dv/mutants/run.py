@@ -22,6 +22,9 @@ FAIL_LINE = re.compile(r"\bFAIL\b")
 # failures that the unit runner counts too, among them a concurrent assertion in the RTL
 ERROR_LINE = re.compile(r"%Error|\bError\b|[Aa]ssertion failed")
 MAX_WAIVERS = 2
+BLOCKS = ["memory BIST", "logic BIST", "hub"]
+PASSING = ("killed", "equivalent", "waived", "open")
+OTHER = ["no-build", "line gone", "timeout", "not run", "error"]
 
 
 def read_table(path):
@@ -48,49 +51,98 @@ def write_table(path, comments, rows):
             handle.write("\t".join(row[c] for c in COLUMNS) + "\n")
 
 
-def read_list(path):
+def block_of(unit):
+    if unit.startswith("lbist_"):
+        return "logic BIST"
+    if unit.startswith("hub_"):
+        return "hub"
+    return "memory BIST"
+
+
+def shown_path(path):
+    return os.path.relpath(path, ROOT) if os.path.abspath(path).startswith(ROOT + os.sep) else path
+
+
+def read_listed(path, ids, kind, fields):
+    """The rows of a tab-separated list by row id, and the problems found in it. A row
+    needs every field filled."""
+    listed = {}
+    problems = []
     if not os.path.exists(path):
-        return []
+        return listed, problems
     with open(path) as handle:
-        return [line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()]
+        for number, raw in enumerate(handle, 1):
+            if raw.startswith("#") or not raw.strip():
+                continue
+            parts = [part.strip() for part in raw.rstrip("\n").split("\t", len(fields))]
+            parts += [""] * (len(fields) + 1 - len(parts))
+            ident = parts[0]
+            where = f"{shown_path(path)}:{number}: {kind} {ident}"
+            missing = [name for name, value in zip(fields, parts[1:]) if not value]
+            if missing:
+                problems.append(f"{where} gives no {' and no '.join(missing)}")
+            if ident not in ids:
+                problems.append(f"{where} names no row of the table")
+            if ident in listed:
+                problems.append(f"{where} is listed twice")
+            listed[ident] = parts[1] if len(fields) == 1 else parts[1:]
+    return listed, problems
 
 
-def read_waivers(path, ids):
-    waivers = {}
-    problems = []
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                ident, _, reason = line.rstrip("\n").partition("\t")
-                if not reason.strip():
-                    problems.append(f"waiver {ident} gives no reason")
-                if ident not in ids:
-                    problems.append(f"waiver {ident} names no row of the table")
-                waivers[ident] = reason.strip()
-    if len(waivers) > MAX_WAIVERS:
-        problems.append(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
-    return waivers, problems
+def check_waivers(waivers, unit_of):
+    """At most MAX_WAIVERS waivers in each block, counted over the whole table."""
+    per_block = {}
+    for ident in waivers:
+        if ident in unit_of:
+            block = block_of(unit_of[ident])
+            per_block[block] = per_block.get(block, 0) + 1
+    return [f"{count} waivers in the {block}, at most {MAX_WAIVERS} are allowed"
+            for block, count in per_block.items() if count > MAX_WAIVERS]
 
 
-def read_open(path, ids):
-    """Surviving rows that wait for a new test, each with its reason. Like a listed failing
-    test they are shown and do not fail the run, and unlike a waiver they are not settled."""
-    rows = {}
-    problems = []
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                if line.startswith("#") or not line.strip():
-                    continue
-                ident, _, reason = line.rstrip("\n").partition("\t")
-                if not reason.strip():
-                    problems.append(f"open survivor {ident} gives no reason")
-                if ident not in ids:
-                    problems.append(f"open survivor {ident} names no row of the table")
-                rows[ident] = reason.strip()
-    return rows, problems
+def sby_sections(path):
+    found = {}
+    current = None
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.strip()
+            header = re.match(r"^\[(\w+)(?:\s+[^\]]*)?\]$", line)
+            if header:
+                current = header.group(1)
+                found.setdefault(current, [])
+            elif current and line and not line.startswith("#"):
+                found[current].append(line)
+    return found
+
+
+def proof_refusal(path):
+    """Why a proof file cannot stand for an unbounded proof of one row, or None."""
+    if not os.path.isfile(path):
+        return "file missing"
+    sections = sby_sections(path)
+    if "tasks" in sections:
+        return "has a [tasks] section"
+    modes = [line.split(None, 1)[1].strip() for line in sections.get("options", [])
+             if line.split()[0] == "mode" and len(line.split()) > 1]
+    if modes != ["prove"]:
+        return f"mode {' '.join(modes) or 'not given'}, not prove"
+    return None
+
+
+def read_proofs(path, ids, waivers, open_rows):
+    """The listed tool proofs as {id: (proof file, argument, refusal)} and the problems."""
+    listed, problems = read_listed(path, ids, "proof", ["proof file", "argument"])
+    proofs = {}
+    for ident, (proof, argument) in listed.items():
+        refusal = proof_refusal(os.path.join(ROOT, proof)) if proof else "no proof file"
+        if proof and refusal:
+            problems.append(f"proof {ident}: {proof} refused: {refusal}")
+        if ident in waivers:
+            problems.append(f"proof {ident}: the row is waived as well")
+        if ident in open_rows:
+            problems.append(f"proof {ident}: the row is listed as open as well")
+        proofs[ident] = (proof, argument, refusal)
+    return proofs, problems
 
 
 def tokens_of(path):
@@ -169,11 +221,15 @@ def top_module(root, test):
     return test
 
 
-def run_command(command, cwd, log, timeout):
+def run_command(command, cwd, log, timeout, env=None):
     start = time.time()
     with open(log, "w") as handle:
-        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+        except OSError as error:
+            handle.write(f"{command[0]}: {error}\n")
+            return -1, time.time() - start
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -230,31 +286,17 @@ CASE_RUNNERS = {
 }
 
 
-def simulate_case(args, folder, block, case):
-    """Build a block's testbench, then run its top-level cases (comma-separated) through its runner."""
-    runner, bench = CASE_RUNNERS[block]
-    cases = case.split(",")
-    outcome = elaborate(args, folder, bench)
-    if outcome is not None:
-        return outcome
-    took = 0.0
-    command = [sys.executable, os.path.join("dv", runner), "--sim", "sim",
-               "--sim-cmd", args.sim + " {plusargs}", "--build", os.path.join(folder, block),
-               "--jobs", "1", "--timeout", str(args.timeout), *cases]
-    sim_log = os.path.join(folder, "sim.log")
-    code, outcome_took = run_command(command, folder, sim_log, args.timeout + 30)
-    took += outcome_took
-    if code is None:
-        return "timeout", took, f"wall clock over {args.timeout} s"
-    with open(sim_log, errors="replace") as handle:
-        text = handle.read()
-    if code != 0 or not re.search(rf"^{len(cases)} passed, 0 failed$", text, re.M):
-        return "fail", took, first_failure(sim_log, code)
-    return "pass", took, ""
+def split_test(test):
+    """(block, cases) of a test written <block>/<case>[,<case>...], or (None, [])."""
+    block, _, cases = test.partition("/")
+    if cases and block in CASE_RUNNERS:
+        return block, cases.split(",")
+    return None, []
 
 
 def elaborate(args, folder, test):
-    """Write the flat file list of a testbench and compile it; None when it builds."""
+    """Write the flat file list of a testbench and compile it. Returns None when it builds,
+    else (result, seconds, detail)."""
     list_path = os.path.join(folder, "dv", "tb", test + ".f")
     if not os.path.exists(list_path):
         return "error", 0.0, f"no file list dv/tb/{test}.f"
@@ -274,33 +316,36 @@ def elaborate(args, folder, test):
     return None
 
 
+def run_cases(args, folder, block, cases, log_name="sim.log"):
+    """Run top-level cases of a block in a folder whose testbench was built."""
+    runner = CASE_RUNNERS[block][0]
+    command = [sys.executable, os.path.join("dv", runner), "--sim", "sim",
+               "--sim-cmd", args.sim + " {plusargs}", "--build", os.path.join(folder, block),
+               "--jobs", "1", "--timeout", str(args.timeout), *cases]
+    sim_log = os.path.join(folder, log_name)
+    code, took = run_command(command, folder, sim_log, args.timeout + 30)
+    if code is None:
+        return "timeout", took, f"wall clock over {args.timeout} s"
+    with open(sim_log, errors="replace") as handle:
+        text = handle.read()
+    if code != 0 or not re.search(rf"^{len(cases)} passed, 0 failed$", text, re.M):
+        return "fail", took, first_failure(sim_log, code)
+    return "pass", took, ""
+
+
 def simulate(args, folder, test):
     """Build and run one testbench in a prepared folder: pass, fail, no-build, timeout or error."""
-    # a test written <block>/<case>[,<case>...] names top-level cases of that block
-    block, _, cases = test.partition("/")
-    if cases and block in CASE_RUNNERS:
-        return simulate_case(args, folder, block, cases)
-    list_path = os.path.join(folder, "dv", "tb", test + ".f")
-    if not os.path.exists(list_path):
-        return "error", 0.0, f"no file list dv/tb/{test}.f"
-    try:
-        lines = flatten(folder, list_path, list_convention(folder, list_path))
-    except FileNotFoundError as error:
-        return "error", 0.0, str(error)
-    with open(os.path.join(folder, "sim.f"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    block, cases = split_test(test)
+    bench = CASE_RUNNERS[block][1] if block else test
+    outcome = elaborate(args, folder, bench)
+    if outcome is not None:
+        return outcome
+    if block:
+        return run_cases(args, folder, block, cases)
+
     fields = {"filelist": "sim.f", "top": top_module(folder, test), "seed": args.seed}
-
-    elab_log = os.path.join(folder, "elab.log")
-    code, took = run_command(shlex.split(args.elab.format(**fields)), folder, elab_log, args.timeout)
-    if code is None:
-        return "timeout", took, f"build over {args.timeout} s"
-    if code != 0:
-        return "no-build", took, first_failure(elab_log, code)
-
     sim_log = os.path.join(folder, "sim.log")
-    code, took_sim = run_command(shlex.split(args.sim.format(**fields)), folder, sim_log, args.timeout)
-    took += took_sim
+    code, took = run_command(shlex.split(args.sim.format(**fields)), folder, sim_log, args.timeout)
     if code is None:
         return "timeout", took, f"wall clock over {args.timeout} s"
     with open(sim_log, errors="replace") as handle:
@@ -310,19 +355,79 @@ def simulate(args, folder, test):
     return "pass", took, ""
 
 
+def run_baselines(args, tests):
+    """Run every test unmutated: {test: (result, seconds, detail)}. The top-level cases of a
+    block share one copy and one build of its testbench, and each case runs once."""
+    local = argparse.Namespace(**{**vars(args), "timeout": args.timeout or 600})
+    unit_tests = [t for t in tests if not split_test(t)[0]]
+    cases = {}
+    for test in tests:
+        block, names = split_test(test)
+        if block:
+            cases.setdefault(block, [])
+            cases[block] += [n for n in names if n not in cases[block]]
+
+    builds = {}
+    for block in cases:
+        folder = prepare(local, "base_" + block)
+        start = time.time()
+        builds[block] = (folder, elaborate(local, folder, CASE_RUNNERS[block][1]), time.time() - start)
+        state = "fails: " + builds[block][1][2] if builds[block][1] else "builds"
+        print(f"unmutated {block} testbench: {state} ({builds[block][2]:.1f} s)", flush=True)
+
+    def run_one(task):
+        kind, name = task
+        if kind == "unit":
+            return task, simulate(local, prepare(local, base_folder(name)), name)
+        block, case = name
+        folder, failed, _ = builds[block]
+        if failed:
+            return task, failed
+        return task, run_cases(local, folder, block, [case], f"sim_{case}.log")
+
+    tasks = [("unit", t) for t in unit_tests]
+    tasks += [("case", (block, case)) for block in cases for case in cases[block]]
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for task, outcome in pool.map(run_one, tasks):
+            outcomes[task] = outcome
+
+    baseline = {}
+    for test in tests:
+        block, names = split_test(test)
+        if not block:
+            baseline[test] = outcomes[("unit", test)]
+            continue
+        parts = [outcomes[("case", (block, name))] for name in names]
+        took = builds[block][2] + sum(part[1] for part in parts)
+        bad = [(name, part) for name, part in zip(names, parts) if part[0] != "pass"]
+        if bad:
+            name, (result, _, detail) = bad[0]
+            baseline[test] = (result, took, f"{name}: {detail}")
+        else:
+            baseline[test] = ("pass", took, "")
+    for test in tests:
+        result, took, detail = baseline[test]
+        state = "passes" if result == "pass" else f"{result}: {detail}"
+        print(f"unmutated {test}: {state} ({took:.1f} s)", flush=True)
+    return baseline
+
+
 def module_ports(path):
     """Module name, clocks and active-low resets of the one module of an RTL file."""
     with open(path) as handle:
         text = strip_comments(handle.read())
     found = re.search(r"\bmodule\s+(\w+)", text)
-    inputs = re.findall(r"\binput\s+[^,;)]*?\b(\w+)\s*[,)]", text)
+    # a vector input such as the engines' resets of the hub is data to the unit
+    inputs = [name for kind, name in re.findall(r"\binput\s+([^,;)]*?)\b(\w+)\s*[,)]", text)
+              if "[" not in kind]
     clocks = [n for n in inputs if re.fullmatch(r"\w*(clk|tck)\w*_i", n)]
     resets = [n for n in inputs if re.fullmatch(r"\w*rst\w*_ni", n)]
     return (found.group(1) if found else None), clocks, resets
 
 
 def prove_equivalent(args, row, folder):
-    """Run the equivalence command on a surviving row: (proved, detail)."""
+    """Run the unit-level equivalence command on a surviving row: (proved, detail)."""
     top, clocks, resets = module_ports(os.path.join(folder, row["file"]))
     if not top:
         return False, "no module found for an equivalence proof"
@@ -340,8 +445,30 @@ def prove_equivalent(args, row, folder):
     code, took = run_command(shlex.split(command), ROOT, os.path.join(folder, "equiv.log"),
                              args.timeout_equiv)
     if code == 0:
-        return True, f"proved equivalent in {took:.0f} s"
-    return False, "not proved equivalent" + (" (time-out)" if code is None else f" (exit {code})")
+        return True, f"proved equivalent by the unit equivalence check in {took:.0f} s"
+    return False, ("not proved equivalent by the unit equivalence check "
+                   + (f"(time-out after {took:.0f} s)" if code is None else f"(exit {code})"))
+
+
+def run_proof(args, row, proof):
+    """Run the listed proof of a surviving row on the unmutated sources: (proved, detail)."""
+    folder = os.path.join(args.build, row["id"])
+    workdir = os.path.join(folder, "proof")
+    sby_file = os.path.join(ROOT, proof)
+    env = dict(os.environ)
+    # abc can hang when the temporary folder has a long path
+    env["TMPDIR"] = "/tmp"
+    command = [*shlex.split(args.sby), "-f", sby_file, "-d", workdir]
+    code, took = run_command(command, os.path.dirname(sby_file), os.path.join(folder, "proof.log"),
+                             args.timeout_equiv, env)
+    if code is None:
+        return False, f"{proof}: time-out after {took:.0f} s"
+    # the status file holds the verdict, return code and seconds
+    status_file = os.path.join(workdir, "status")
+    verdict = open(status_file).read().split()[:1] if os.path.exists(status_file) else []
+    if code == 0 and verdict == ["PASS"]:
+        return True, f"proved equivalent by {proof} in {took:.0f} s"
+    return False, f"{proof}: {' '.join(verdict) or 'ERROR'} (exit {code}) after {took:.0f} s"
 
 
 def check_line(row):
@@ -368,14 +495,31 @@ def select_rows(args, rows):
         if unknown:
             sys.exit("unknown ids: " + " ".join(sorted(unknown)))
         return [r for r in rows if r["id"] in args.id], "ids " + " ".join(args.id)
-    if args.all:
-        return rows, "all units"
-    units = args.unit or read_list(args.enabled)
-    known = {r["unit"] for r in rows}
-    unknown = [u for u in units if u not in known]
-    if unknown:
-        sys.exit("units without rows: " + " ".join(unknown))
-    return [r for r in rows if r["unit"] in units], "units " + " ".join(units) if units else ""
+    if args.unit:
+        unknown = set(args.unit) - {r["unit"] for r in rows}
+        if unknown:
+            sys.exit("units without rows: " + " ".join(sorted(unknown)))
+        return [r for r in rows if r["unit"] in args.unit], "units " + " ".join(args.unit)
+    return rows, "whole table"
+
+
+def print_counts(outcomes):
+    """Counts per block and in all, one line each."""
+    columns = ["rows", "killed", "proof", "unit", "waived", "open", "survived", "other"]
+    totals = {block: dict.fromkeys(columns, 0) for block in BLOCKS + ["all"]}
+    for row, shown, _, _, route in outcomes:
+        key = route if shown == "equivalent" else ("other" if shown in OTHER else shown)
+        for block in (block_of(row["unit"]), "all"):
+            totals[block]["rows"] += 1
+            totals[block][key] += 1
+    print(f"\n{'':12} {'':>5} {'':>7} {'equivalent':>12}")
+    print(f"{'block':12} {'rows':>5} {'killed':>7} {'proof':>5} {'unit':>6} {'waived':>7} "
+          f"{'open':>5} {'survived':>9} {'other':>6}")
+    for block in BLOCKS + ["all"]:
+        count = totals[block]
+        print(f"{block:12} {count['rows']:5} {count['killed']:7} {count['proof']:5} {count['unit']:6} "
+              f"{count['waived']:7} {count['open']:5} {count['survived']:9} {count['other']:6}")
+    return totals["all"]
 
 
 def parse_args():
@@ -385,17 +529,21 @@ def parse_args():
     parser.add_argument("--elab", required=True,
                         help="compile-only command template with {filelist} and {top}")
     parser.add_argument("--equiv", default="",
-                        help="equivalence command template for survivors, with {top}, {workdir}, "
-                             "{gold}, {mutant}, {clocks} and {resets} (comma lists, '-' when empty)")
-    parser.add_argument("--timeout-equiv", type=int, default=1200, help="wall-clock seconds a proof")
+                        help="unit-level equivalence command template for survivors without a "
+                             "listed proof, with {top}, {workdir}, {gold}, {mutant}, {clocks} and "
+                             "{resets} (comma lists, '-' when empty)")
+    parser.add_argument("--sby", default="sby", help="SymbiYosys command for the listed proofs")
+    parser.add_argument("--timeout-equiv", type=int, default=1200,
+                        help="wall-clock seconds an equivalence check or listed proof")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
-    parser.add_argument("--enabled", default=os.path.join(HERE, "enabled.txt"))
     parser.add_argument("--waivers", default=os.path.join(HERE, "waivers.tsv"))
     parser.add_argument("--open", default=os.path.join(HERE, "open.tsv"),
                         help="surviving rows listed as known issues until a test catches them")
-    parser.add_argument("--unit", action="append", help="run the rows of this unit")
-    parser.add_argument("--id", action="append", help="run this row")
-    parser.add_argument("--all", action="store_true", help="run every row")
+    parser.add_argument("--proofs", default=os.path.join(HERE, "proofs.tsv"),
+                        help="tool proofs of surviving rows: id, sby file, argument")
+    parser.add_argument("--unit", action="append", help="run only the rows of this unit")
+    parser.add_argument("--id", action="append", help="run only this row")
+    parser.add_argument("--all", action="store_true", help="run every row (the default)")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--seed", type=int, default=1)
@@ -415,86 +563,82 @@ def main():
     for name, template in (("--sim", args.sim), ("--elab", args.elab)):
         if "{filelist}" not in template or "{top}" not in template:
             sys.exit(f"{name} needs {{filelist}} and {{top}} in its template")
+    if args.all and (args.id or args.unit):
+        sys.exit("--all runs every row and takes no --id or --unit")
     if not os.path.exists(args.table):
-        if args.unit or args.id or args.all or read_list(args.enabled):
-            sys.exit(f"{os.path.relpath(args.table, ROOT)} is missing")
-        print("mutants: no unit enabled")
-        return 0
+        sys.exit(f"{shown_path(args.table)} is missing")
     comments, rows = read_table(args.table)
     selected, scope = select_rows(args, rows)
-    waivers, problems = read_waivers(args.waivers, {r["id"] for r in rows})
-    open_rows, open_problems = read_open(args.open, {r["id"] for r in rows})
+    ids = {r["id"] for r in rows}
+    waivers, problems = read_listed(args.waivers, ids, "waiver", ["reason"])
+    problems += check_waivers(waivers, {r["id"]: r["unit"] for r in rows})
+    open_rows, open_problems = read_listed(args.open, ids, "open survivor", ["reason"])
     problems += open_problems
+    proofs, proof_problems = read_proofs(args.proofs, ids, waivers, open_rows)
+    problems += proof_problems
     for problem in problems:
         print(f"error: {problem}")
     if not selected:
-        print("mutants: no unit enabled")
-        return 1 if problems else 0
+        print("mutants: the table has no rows")
+        print(f"mutants: 0 passed, {len(problems) + 1} failed")
+        return 1
     os.makedirs(args.build, exist_ok=True)
+    start = time.time()
 
     # unmutated runs
-    tests = sorted({r["test"] for r in selected})
-    base_timeout = args.timeout or 600
-    baseline = {}
-
-    def run_base(test):
-        local = argparse.Namespace(**{**vars(args), "timeout": base_timeout})
-        return test, simulate(local, prepare(local, base_folder(test)), test)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, outcome in pool.map(run_base, tests):
-            baseline[test] = outcome
-            result, took, detail = outcome
-            state = "passes" if result == "pass" else f"{result}: {detail}"
-            print(f"unmutated {test}: {state} ({took:.1f} s)", flush=True)
+    baseline = run_baselines(args, sorted({r["test"] for r in selected}))
+    base_wall = time.time() - start
 
     # mutants
     def run_row(row):
         gone = check_line(row)
         if gone:
-            return row, "line gone", 0.0, gone
+            return row, "line gone", 0.0, gone, ""
         base_result, base_took, _ = baseline[row["test"]]
         if base_result != "pass":
-            return row, "not run", 0.0, f"{row['test']} fails unmutated"
+            return row, "not run", 0.0, f"{row['test']} fails unmutated", ""
         timeout = args.timeout or max(60, int(10 * base_took))
         local = argparse.Namespace(**{**vars(args), "timeout": timeout})
         folder = prepare(local, row["id"], row)
         result, took, detail = simulate(local, folder, row["test"])
         result = {"fail": "killed", "pass": "survived"}.get(result, result)
-        if result == "survived" and args.equiv:
+        route = ""
+        if row["id"] in proofs:
+            proof, _, refusal = proofs[row["id"]]
+            if result == "killed":
+                detail = f"{detail} (listed proof not needed)"
+            elif result == "survived" and refusal:
+                result, detail = "error", f"listed proof refused: {refusal}"
+            elif result == "survived":
+                proved, detail = run_proof(args, row, proof)
+                result, route = ("equivalent", "proof") if proved else (result, "")
+        elif result == "survived" and args.equiv:
             proved, detail = prove_equivalent(args, row, folder)
-            result = "equivalent" if proved else result
-        return row, result, took, detail
+            result, route = ("equivalent", "unit") if proved else (result, "")
+        return row, result, took, detail, route
 
-    start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         outcomes = list(pool.map(run_row, selected))
     wall = time.time() - start
 
-    print(f"\n{'id':5} {'unit':7} {'class':7} {'place':28} {'result':10} {'s':>6}  detail")
-    counts = {}
-    passed = failed = 0
-    for row, result, took, detail in outcomes:
+    print(f"\n{'id':5} {'unit':12} {'class':7} {'place':28} {'result':10} {'s':>6}  detail")
+    shown_outcomes = []
+    for row, result, took, detail, route in outcomes:
         shown = result
         if result == "survived" and row["id"] in waivers:
-            shown = "waived"
-            detail = waivers[row["id"]]
+            shown, detail = "waived", waivers[row["id"]]
         elif result == "survived" and row["id"] in open_rows:
-            shown = "open"
-            detail = open_rows[row["id"]]
-        counts[shown] = counts.get(shown, 0) + 1
-        if shown in ("killed", "equivalent", "waived", "open"):
-            passed += 1
-        else:
-            failed += 1
+            shown, detail = "open", open_rows[row["id"]]
+        shown_outcomes.append((row, shown, took, detail, route))
         place = f"{os.path.basename(row['file'])}:{row['line']}"
-        print(f"{row['id']:5} {row['unit']:7} {row['class']:7} {place:28} {shown:10} {took:6.1f}  {detail}")
+        print(f"{row['id']:5} {row['unit']:12} {row['class']:7} {place:28} {shown:10} {took:6.1f}  "
+              f"{detail}")
 
-    removable = [row for row, result, _, _ in outcomes if result in ("no-build", "line gone")]
+    removable = [row for row, result, _, _, _ in outcomes if result in ("no-build", "line gone")]
     if removable:
         print("for removal (no build or line gone): " + " ".join(r["id"] for r in removable))
     if args.record or args.prune:
-        outcome_of = {row["id"]: result for row, result, _, _ in outcomes}
+        outcome_of = {row["id"]: result for row, result, _, _, _ in outcomes}
         kept = []
         for row in rows:
             result = outcome_of.get(row["id"])
@@ -506,10 +650,21 @@ def main():
             kept.append(row)
         write_table(args.table, comments, kept)
 
-    order = ["killed", "equivalent", "waived", "open", "survived", "no-build", "line gone", "timeout", "not run", "error"]
-    summary = ", ".join(f"{counts[k]} {k}" for k in order if k in counts)
-    print(f"\n{scope}: {len(outcomes)} mutants in {wall:.0f} s on {args.jobs} jobs: {summary}")
-    failed += len(problems)
+    total = print_counts(shown_outcomes)
+    kinds = {}
+    for _, shown, _, _, _ in shown_outcomes:
+        kinds[shown] = kinds.get(shown, 0) + 1
+    parts = [f"{total['killed']} killed",
+             f"{total['proof'] + total['unit']} equivalent ({total['proof']} by a listed proof, "
+             f"{total['unit']} by the unit equivalence check)",
+             f"{total['waived']} waived",
+             f"{total['open']} open (listed as known issues)",
+             f"{total['survived']} survived"]
+    parts += [f"{kinds[kind]} {kind}" for kind in OTHER if kind in kinds]
+    print(f"\n{scope}: {len(outcomes)} mutants in {wall:.0f} s on {args.jobs} jobs "
+          f"(unmutated runs {base_wall:.0f} s): " + ", ".join(parts))
+    passed = sum(1 for _, shown, _, _, _ in shown_outcomes if shown in PASSING)
+    failed = len(shown_outcomes) - passed + len(problems)
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
