@@ -156,6 +156,9 @@ the small one.
                                  ``hub_collect_reset_store_wait``     an engine reset walked over the reads and
                                                                       store waits of a collect, the store kept busy
                                                                       by fuse requests
+                                 ``hub_collect_word_traffic``         collects of one engine with 0 to 20 wait
+                                                                      states while the store answers the other
+                                                                      engines and window reads with other words
    7     pass-through            ``hub_pass_beside_collect``          pass-through with the bus free and beside a
                                                                       collect of every engine
                                  ``hub_pass_engine_reset``            an engine held in reset and one reset during
@@ -180,6 +183,10 @@ the small one.
                                  ``hub_regs_window_behind_bridge``    an APB window write walked over a bridge
                                                                       COLLECT one cycle a step while the other
                                                                       engines load
+                                 ``hub_regs_bridge_command_start``    an APB PROGRAM with nothing dirty walked over
+                                                                      a bridge COLLECT and window write, an APB
+                                                                      RELOAD over a bridge window read and an APB
+                                                                      COLLECT over a bridge RELOAD
    9     resets                  ``hub_reset_rst_mid_traffic``        ``rst_ni`` during a collect and an APB
                                                                       transfer, accesses in the first cycle after
                                  ``hub_reset_trst_mid_traffic``       ``trst_ni`` during a collect and a scan
@@ -229,6 +236,13 @@ the small one.
                                                                       falls due
                                  ``hub_load_done_at_ready``           ``LOAD_DONE`` with ``repair_ready_o`` after
                                                                       ``rst_ni`` and after a RELOAD
+                                 ``hub_refuse_command_start``         commands and window accesses from the first
+                                                                      cycle after the release of ``rst_ni`` and
+                                                                      after the write of a RELOAD and of a PROGRAM
+                                                                      with nothing dirty, into a full array and of
+                                                                      a word with a parity error
+                                 ``hub_refuse_periodic_reload``       a RELOAD at each cycle around the cycle in
+                                                                      which a periodic collect falls due
    ===== ======================= ==================================== ==============================================
 
 The JTAG and hierarchy cases run on ``dv/tb/tb_hub_jtag.sv``, the latter
