@@ -44,7 +44,8 @@ reset by ``rst_ni``.
                                 reset values. The TAP side sees target-ready
                                 fall within three TCK cycles, aborts an access
                                 in flight (access error set, busy cleared) and
-                                launches none until target-ready is back.
+                                launches none until target-ready is back and
+                                BUSY has cleared.
                                 Target-ready rises again only after the TAP
                                 side has seen it low, so a reset of a single
                                 cycle is seen too.
@@ -1125,7 +1126,8 @@ Status segment (captured at Capture-DR):
    ===== ============== ==========================================================
    bit   name           meaning
    ===== ============== ==========================================================
-   0     BUSY           a bridge access is in flight (TCK side)
+   0     BUSY           a bridge access is in flight, or TARGET_READY is set
+                        and the bridge's link is not yet back (TCK side)
    1     TARGET_READY   the engine domain is out of reset (synchronized)
    2     ACC_ERR        the last access was refused, aborted or answered with
                         an error
@@ -1162,7 +1164,7 @@ Access segment:
                                                  completed read
    ====== ======= ============================== ==============================
 
-An Update-DR with GO set launches the access if no access is in flight and
+An Update-DR with GO set launches the access if BUSY is clear and
 TARGET_READY is set. Otherwise nothing is launched and ACC_ERR is set. A
 launch clears ACC_ERR and sets BUSY. The access is carried out by the
 register file with the same rules as an APB access. BUSY clears when the
@@ -1192,6 +1194,14 @@ crosses through two TCK flops that ``rst_ni`` does not reset, and only that
 synchronized value gates a launch, BUSY and the abort. When it falls while an
 access is in flight, the access is aborted: BUSY clears, ACC_ERR is set and
 the request falls.
+
+After a TAP reset, and whenever target-ready rises again, the two halves
+exchange a link flag before the first launch. The TCK half raises it once it
+has seen the engine half's echo of the old flag fall, and the link is back
+when the echo of the new flag arrives, a few cycles of each clock later.
+From the rise of target-ready until then BUSY reads one, and a launch is
+refused with ACC_ERR set, so a host that polls BUSY before each launch never
+meets the refusal.
 
 The status and diagnostic snapshots keep the same rules. After ``rst_ni`` the
 engine half loads a snapshot only for a request that it has seen low since its

@@ -624,7 +624,8 @@ Status segment (captured at Capture-DR):
    ====== ============== ==========================================================
    bit    name           meaning
    ====== ============== ==========================================================
-   0      BUSY           a bridge access is in flight (TCK side)
+   0      BUSY           a bridge access is in flight, or TARGET_READY is set
+                         and the bridge's link is not yet back (TCK side)
    1      TARGET_READY   the engine domain is out of reset (synchronized)
    2      ACC_ERR        the last access was refused, aborted or answered with
                          an error
