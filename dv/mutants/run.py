@@ -634,6 +634,10 @@ def main():
         print(f"{row['id']:5} {row['unit']:12} {row['class']:7} {place:28} {shown:10} {took:6.1f}  "
               f"{detail}")
 
+    settled = [row["id"] for row, result, _, _, _ in outcomes
+               if result in ("killed", "equivalent") and (row["id"] in waivers or row["id"] in open_rows)]
+    if settled:
+        print("listed as waived or open but no longer surviving: " + " ".join(settled))
     removable = [row for row, result, _, _, _ in outcomes if result in ("no-build", "line gone")]
     if removable:
         print("for removal (no build or line gone): " + " ".join(r["id"] for r in removable))
