@@ -221,12 +221,12 @@ def top_module(root, test):
     return test
 
 
-def run_command(command, cwd, log, timeout, env=None):
+def run_command(command, cwd, log, timeout):
     start = time.time()
     with open(log, "w") as handle:
         try:
             process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, start_new_session=True, env=env)
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             handle.write(f"{command[0]}: {error}\n")
             return -1, time.time() - start
@@ -455,12 +455,9 @@ def run_proof(args, row, proof):
     folder = os.path.join(args.build, row["id"])
     workdir = os.path.join(folder, "proof")
     sby_file = os.path.join(ROOT, proof)
-    env = dict(os.environ)
-    # abc can hang when the temporary folder has a long path
-    env["TMPDIR"] = "/tmp"
     command = [*shlex.split(args.sby), "-f", sby_file, "-d", workdir]
     code, took = run_command(command, os.path.dirname(sby_file), os.path.join(folder, "proof.log"),
-                             args.timeout_equiv, env)
+                             args.timeout_equiv)
     if code is None:
         return False, f"{proof}: time-out after {took:.0f} s"
     # the status file holds the verdict, return code and seconds
