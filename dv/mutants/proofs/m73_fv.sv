@@ -9,7 +9,8 @@
 // shadow follows the row's rule with its own dec_write and is asserted equal to st_word_q at both.
 //
 // The environment is hub_fv on the repair side at the small configuration, with its checker off,
-// and its assumptions are inherited: the TAP stays in reset, the APB requester holds a transfer
+// and its assumptions are inherited: the TAP stays in reset (the proof script cuts the bridge's
+// request free, so TAP-side accesses of any timing are covered), the APB requester holds a transfer
 // until pready, an engine in reset never answers, an engine holds its fuse request until the
 // acknowledge, and the fuse array acknowledges only a request. The RAM answers any word, which
 // covers every stored value.
