@@ -530,32 +530,49 @@ that fails in a unit testbench kills a row, as it fails the unit's own run.
 A first run was stopped once it showed that assertion failures did not yet
 count as kills and that the top-level cases failed on sources not yet
 committed. The first complete run, on the committed sources, killed 22 rows
-and left eight. Rows m97 (a store write that
-never sets DIRTY) and m98 (a PROGRAM walk that stays on engine 0) are caught
-by top-level cases that read DIRTY and check the records of several engines,
-and their rows name those cases. The 18 rows of the store, fuse controller,
-server, engine bus and access units then all ran killed, and these units run
-in CI.
+and left eight. Rows m97 (a store write that never sets DIRTY) and m98 (a
+PROGRAM walk that stays on engine 0) are caught by top-level cases that read
+DIRTY and check the records of several engines, and their rows name those
+cases. Three more (m78, m80 and m82) were killed by cases written for them,
+and each of these rows names its case.
 
-Three of the six rows left in the collector and the register file were then
-killed by cases written for them, and each of these rows names its case. The
-lines of three fuse controller rows (m86, m89 and m98) were later changed by
-the controller's own fixes, so those rows left the table as the table's rule
-allows. The hub's 27 rows now stand at 24 killed and three survivors, and the
-collector's and the register file's rows stay out of CI because of them. A
-later draw adds three rows to bring the hub back to thirty.
+The lines of three fuse controller rows (m86, m89 and m98) were later changed
+by the controller's own fixes, and the rows left the table. Each is back as
+an extra row with its own fault on the line that now does that line's job:
+m103 (m86) holds the store clear's request low, now on the line that gates it
+by the clear count, and m104 (m89) and m105 (m98) step the macro and the
+engine of the walk that cleans DIRTY the wrong way. All three are killed, by
+``tb_hub_fuse`` and by ``hub_program_dirty_random``.
+
+The last three survivors are proved equal in the hub by formal proofs listed
+in ``dv/mutants/proofs.tsv``. Each is bound into the repair-side proof
+environment of the small configuration (``hub_fv``) with its checker off and
+the bridge's request into the register file cut free, so that accesses from
+the TAP of any timing are covered although that environment holds the TAP in
+reset. They inherit its other assumptions: APB and fuse array requesters that
+keep their protocols, an engine in reset that does not answer, an engine
+that holds its fuse request until the acknowledge, and a store RAM that
+returns any word. A separate reading of the three proofs against the RTL
+found each shadow equal to its row's text and each reader of the mutated
+signal asserted, and found that m73 did not yet cut the bridge's request
+free, which it now does. The three proofs were also run with the engine
+request assumption removed and at the default configuration, and all passed.
+Those variants are not kept.
 
 .. table::
 
    ===== ============================================= =========================================================
    row   fault                                         outcome
    ===== ============================================= =========================================================
-   m69   the pending command is cleared by a DONE      survives, because a unit always shows its command busy
-         event only when PROG_DONE and LOAD_DONE meet  before its DONE event; not proved equivalent
-   m73   the collector loads its store word in every   survives, because the word is used only after the
-         cycle of its wait                             read's own answer has been loaded; not proved equivalent
-   m77   a load is active only while LOADING is set    survives, because LOADING is set exactly while READY is
-         and READY clear                               clear; not proved equivalent
+   m69   the pending command is cleared by a DONE      proved equal (``m69.sby``): PROG_DONE never comes while a
+         event only when PROG_DONE and LOAD_DONE meet  command is pending, and a load that ends with one pending
+                                                       is a RELOAD, whose busy term clears it first
+   m73   the collector loads its store word in every   proved equal (``m73.sby``): a read answer comes only in
+         cycle of its wait                             the wait state, which ends with it, so the word is
+                                                       reloaded before the write decision or the store write
+                                                       reads it
+   m77   a load is active only while LOADING is set    proved equal (``m77.sby``): LOADING is set exactly while
+         and READY clear                               READY is clear in every reachable state
    m78   ``STATUS.PERIODIC`` read at bit 6             killed by ``hub_regs_periodic_status``, whose poll for
                                                        PERIODIC with CMD 1 runs out
    m80   the period counter also counts while the      killed by ``hub_collect_period_reload``, which finds the
@@ -564,16 +581,13 @@ later draw adds three rows to bring the hub back to thirty.
          while its reset is still low                  engine is read once more after a pulse in a store wait
    ===== ============================================= =========================================================
 
-The cases of m78, m80 and m82, with ``hub_collect_stale_after_reload`` and
-``hub_regs_window_write_bound``, were also run against m69, m73 and m77 and
-kill none of them. The equivalence step proves a row on its own
-unit, whose inputs are free, so it cannot show m69, m73 or m77 equal. A proof
-of m69 and m77 on ``cmb_hub_top_small`` with the same script ended without an
-answer at its 900 s budget, and so did a second one with the registers that no
-reset sets chosen after the reset, at 600 s. The table's two waivers are taken
-by m19 and m55, so these three rows need a proof that takes the unit's
-neighbours into account before the collector's and the register file's rows
-can join CI.
+Every top-level hub case but ``hub_xcheck_random_start``, whose random start
+the mutation runner does not give, was run against m69, m73 and m77, among
+them four cases written for these rows from the specification
+(``hub_collect_word_traffic``, ``hub_regs_bridge_command_start``,
+``hub_refuse_command_start`` and ``hub_refuse_periodic_reload``), and none
+kills them. All 30 rows run in CI, with 27
+killed, three proved equal and none waived.
 
 Running
 -------

@@ -493,10 +493,16 @@ cases. Two more (``m45``, ``m49``) break invariants that two assertions now
 state in the RTL: a test that reaches the compare was isolated, and the
 status snapshot's armed and acknowledged states exclude each other. The row
 of ``m49`` names the dump cases in which its fault shows. The fifth,
-``m55``, the reset value of a response register that every access
-overwrites before it is seen, is waived with its reason, and ``m68``, an
-elaboration check, is proved equivalent. All 30 rows
-run in CI, with 28 killed, one proved equivalent and one waived. The table
+``m55``, the reset value of the register file's response error, was first
+waived, because every access overwrites it before it is seen. It is now
+proved equal in the block by ``dv/mutants/proofs/m55.sby``: the register
+drives only the bridge's response input, which the bridge samples only on an
+acknowledge, and every acknowledge comes from an access that loads the
+register in the same edge. The proof takes the whole ``cmb_lbist_top`` with
+every input free, both clocks and both resets included, and assumes only
+that ``rst_ni`` is low until the first ``clk_i`` edge. ``m68``, an
+elaboration check, is proved equivalent on its unit. All 30 rows run in CI,
+with 28 killed, two proved equivalent and none waived. The table
 was first run before it was committed, and no row was removed or drawn
 again after that run.
 

@@ -494,6 +494,22 @@ Tests
                              before each pair: every capture of bits 10:3 was
                              held by the register file in one of the last 400
                              cycles, and the bridge's assertions stay quiet
+   ``tap_link_return``       status and access scans without a break across
+                             the power-on release of ``rst_ni``, across
+                             ``rst_ni`` pulses whose release steps through one
+                             scan in steps shorter than a TCK period, and
+                             across ``trst_ni`` pulses at four TCK phases, at
+                             TCK half periods of 10, 10.417 and 12.5 ns. Each
+                             scan reads BUSY, TARGET_READY and ACC_ERR before
+                             it shifts its GO bit in. TARGET_READY rises once,
+                             BUSY reads one only with it and falls without a
+                             launch, and at 10 ns some capture after an
+                             ``rst_ni`` pulse shows the link wait. A GO from
+                             that capture, GOs from every capture until one is
+                             taken and a GO from the first capture with BUSY
+                             clear are judged by ACC_ERR at the next capture,
+                             and ``SKIP`` read over APB holds the data of the
+                             last launch taken
    ``repair_post``           stuck rows on a history and a Huffman macro
                              repaired by POST before ``mem_ready_o``,
                              ``REPAIR``, ``ORIGIN`` and ``ANA``, engine
@@ -645,6 +661,18 @@ wave), nine distinct cells on Huffman macro 20 and one cell on macro 23.
 The overflow of macro 20 fences every stream and the tables. The unrepairable
 verdicts of ``fault_addr`` and ``fault_coupling`` are checked as fences at the
 end of those tests.
+
+``tap_link_return`` leaves three parts of the link rule unshown. After
+``trst_ni`` the status segment is captured only after an IR scan and a DR scan
+that opens the SIBs, and the link was back at the first capture in every run,
+so no capture shows the link wait there. A GO set from a capture reaches
+Update-DR one scan of 63 bits later, well after the link has come back, so
+each GO from a link wait was taken. The interface decides at Update-DR, so
+this is allowed, and the refusal of a launch in the link wait is met only by
+the GOs that are shifted in from every capture. The capture after such a
+refusal cannot tell it from a refusal with TARGET_READY still low. Power-on
+is reached once a simulation, with one release time, and its release showed
+no link wait.
 
 Each test prints the verdict of the reference and the cost and state found
 by the exhaustive solver for every analyzed macro.
@@ -966,19 +994,43 @@ measured results. The unit testbenches are not part of the figures.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds deliberate one-line test bugs. ``draw.py``
-drew the first 30 rows with ``shuf`` from a seeded random source across the
-units in proportion to their lines of logic, 15 in control logic and 15 in
-data logic, and picked each row's operator from a fixed list. Later draws
-only add rows (two for the fault response, three each for the repair manager
-and the scheduler after they were rewritten). Rows m21, m28 and m32 left the
-table because their lines are gone. ``run.py`` applies each row to a
-copy of the sources and runs the row's unit testbench. A failing test or the
-testbench's cycle watchdog kills a row. A build error or a wall-clock
+``dv/mutants/mutants.tsv`` holds deliberate one-line test bugs of all three
+blocks. ``draw.py`` drew the first 30 rows with ``shuf`` from a seeded random
+source across the units in proportion to their lines of logic, 15 in control
+logic and 15 in data logic, and picked each row's operator from a fixed list.
+Later draws only add rows (two for the fault response, three each for the
+repair manager and the scheduler after they were rewritten). ``run.py``
+applies each row to a copy of the sources and runs the row's test, a unit
+testbench or a list of top-level cases. A failing test, an RTL assertion or
+the testbench's cycle watchdog kills a row. A build error or a wall-clock
 time-out is no kill and fails the run. A row whose line moved is followed to
-its new line, and a survivor must be proved equivalent by the equivalence
-checker or waived with a reason in ``waivers.tsv`` (at most two).
-``make mutants`` runs the rows of the units listed in ``enabled.txt``.
+its new line. ``make mutants`` runs every row of the table, and CI runs it
+in the ``mutants`` step.
+
+A survivor is settled in one of three ways. The equivalence checker proves
+it equal on its own unit from reset, with the unit's inputs free. A formal
+proof listed in ``proofs.tsv`` proves it equal in its block: the proof runs
+on the unmutated sources, holds a shadow of the mutated logic computed from
+the design's own signals and asserts it equal to the original wherever the
+design reads it, so that the mutated design behaves as the original in every
+cycle. The runner accepts only an unbounded proof that ends with a pass.
+Otherwise the row is waived with its reason in ``waivers.tsv``, at most two
+in each block. A row listed in ``open.tsv`` is shown as a known issue and
+does not fail the run. The list is empty. The runner prints each block's
+counts after the rows.
+
+Four rows of the memory BIST left the table when their lines changed: m21
+(the read multiplexer moved into ``cmb_regs_read``), m28 and m32 (the March
+engine's space flag and the fence decision were rewritten) and m17 (the
+bridge's link flag became a TCK flop). Each is back as an extra row with the
+fault of the row it restores on the line that now does that line's job. Rows
+m99 (m17) and m100 (m21) keep their operators on the moved expressions. The
+space flag now follows every run request, so m101 (m28) adds the software
+term with the row's ``||`` and gives the old mutant's value. Unrepairable
+results are now decided in the repair manager, where the negation that left
+out repeated verdicts became the one that leaves out seeded lanes, so m102
+(m32) drops that negation and runs against the repair manager's testbench.
+All four are killed.
 
 .. table::
 
@@ -986,9 +1038,9 @@ checker or waived with a reason in ``waivers.tsv`` (at most two).
    unit        rows killed equivalent  waived
    =========== ==== ====== =========== ======
    collar      4    4      0           0
-   March       3    3      0           0
-   access      8    7      0           1
-   repair      4    4      0           0
+   March       4    4      0           0
+   access      9    7      1           1
+   repair      5    5      0           0
    scheduler   5    4      1           0
    transparent 4    4      0           0
    analyzer    6    6      0           0
@@ -996,12 +1048,25 @@ checker or waived with a reason in ``waivers.tsv`` (at most two).
    =========== ==== ====== =========== ======
 
 Row m19 (the bridge's response register loaded on ``||`` instead of ``&&``)
-is waived. The register file acknowledges only while the request is valid
-and the TCK half reads the response only after that acknowledge, so the
-mutant holds the same value whenever it is read. A proof of this with a
-shadow register in the bridge harness was run once and is not part of
-``make formal``. Row m30 was proved equivalent (``>=`` and ``>`` agree where
-the pointer can reach the macro count).
+is proved equal by ``dv/mutants/proofs/m19.sby`` in the bridge harness, with
+``rst_ni`` pulses of any length. The register file acknowledges only while
+the request is valid and the TCK half reads the response only after that
+acknowledge, so both versions hold the same word at every answer. Row m30 is
+proved equivalent on its unit (``>=`` and ``>`` agree where the pointer can
+reach the macro count).
+
+Row m14 (the reset value of the bridge's diagnostic acknowledge) is the
+block's one waiver. The mutated acknowledge lasts only until the engine half
+first sees the diagnostic request low after its reset, while target-ready is
+still low, so the TCK half never copies on it. Its one effect is that the
+engine half's link echo falls one ``clk_i`` cycle later after a reset, which
+can put off the link's return, and with it the fall of BUSY, the first
+status snapshot and a pending diagnostic request, by about one TCK cycle.
+The interface bounds none of these after a reset. The bridge's safety, reset
+and liveness proofs pass on the mutated bridge, as do ``tb_access`` and seven
+top-level cases that were run on it (``tap_diag_scans``, ``tap_run``,
+``reset_tap_traffic``, ``reset_status_snapshot``, ``dr07_start_at_release``,
+``trst_midrun`` and ``random_init``).
 
 Netlist checks
 --------------
@@ -1116,14 +1181,16 @@ plan and in the README.
    ``formal``, all ten tasks                                  2    480 s     not taken
    ``mutants``, 35 rows, equivalence budget 300 s             1    484 s     607 s
    ``mutants``, row m30 alone, equivalence budget 15 minutes  1    134 s     516 s
+   ``mutants``, whole table of 98 rows, five listed proofs    1    313 s     not taken
    ``coverage``, in an earlier CI run                         8    12 min    not taken
    ========================================================== ==== ========= =========
 
 The top-level suites and the unit builds under Verilator make ``test`` and
 ``coverage`` the longest lanes, so they get most of the cores. The job counts
 add up to a little more than the cores, so that a core freed by a lane that
-ends early is used. ``formal`` and ``mutants`` take about 12 and 8 minutes on
-one job here. The equivalence proof of a surviving mutant has a wall budget of
+ends early is used. ``formal`` and ``mutants`` took about 12 and 8 minutes on
+one job here, and the whole table of all three blocks later took 313 s on one
+job with a load average of 4 to 5 from other work. The equivalence proof of a surviving mutant has a wall budget of
 15 minutes, because the other lanes share the cores while it runs. With the
 former 300 s the proof of m30 ran out of time in the run above, and it was
 proved when run alone with the new budget.

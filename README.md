@@ -280,6 +280,7 @@ RTL.
 | control outputs after a reset from X, that netlist | all known | all known in every cycle, with the fuse box silent and answered | `make netlist` |
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
+| mutation rows of the memory BIST | each killed or proved equivalent, at most two waived | 38 rows (four of them restored on the lines that now do the jobs of rows whose lines changed): 35 killed, 2 proved equivalent (one on its unit, one by a formal proof in the bridge harness), 1 waived (see known issues) | `make mutants` |
 | CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 27 min 39 s, all steps passing (test 1,136 s, coverage 1,233 s, formal 1,658 s, mutants 290 s, side by side; 566 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
@@ -297,7 +298,7 @@ RTL.
 | line and branch coverage of the logic BIST RTL by its top-level tests | 90% each | 99.6% of lines (930 of 934), 98.3% of branches (339 of 345) | `make coverage` |
 | test plan cover points | all | 62 of 62 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 tasks pass: 2 unbounded, 4 bounded at 44 to 60 steps, 1 cover | `make formal` |
-| mutation rows of the logic BIST | each killed or proved equivalent, at most two waived in the table | 30 rows: 28 killed, 1 proved equivalent, 1 waived | `make mutants` |
+| mutation rows of the logic BIST | each killed or proved equivalent, at most two waived | 30 rows: 28 killed, 2 proved equivalent (one on its unit, one by a formal proof in the block), none waived | `make mutants` |
 | the logic BIST's share of a CI run | not set | top-level suites 45 s (simulator of record) and 170 s (Verilator), JTAG test 51 s, model checks 4 s, coverage 42 s, proofs 573 s (the sum of its seven tasks), each beside the memory BIST's runs of its step | `.ci/run` |
 
 
@@ -323,7 +324,7 @@ RTL.
 | line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,080 of 1,086), 98.6% of branches (433 of 439) | `make coverage` |
 | test plan cover points | all | 41 of 41 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
-| mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 27 rows (three left the table when their lines changed): 24 killed, 3 surviving (see known issues) | `make mutants` |
+| mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 30 rows (three of them restored on the lines that now do the jobs of rows whose lines changed): 27 killed, 3 proved equivalent by formal proofs in the hub, none waived | `make mutants` |
 
 ## Known issues
 
@@ -381,12 +382,13 @@ skipped, limited or over their aim:
   within 15 minutes, because the moved registers have no partner on the other
   side. The memory BIST suite passes unchanged after it.
 - Mutation row m14 (the reset value of the bridge's diagnostic acknowledge)
-  survives since the bridge loads a snapshot only for a request seen low after
-  its reset. The mutant only delays the first diagnostic snapshot after a short
-  engine reset that meets a request, which the specification allows, because
-  it gives no bound on a diagnostic snapshot's age. The row is listed in
-  `dv/mutants/open.tsv`, which the mutation runner shows without failing, like
-  a listed failing test, until a bound and a case that checks it are added.
+  survives and is waived with its reason in `dv/mutants/waivers.tsv`. The
+  mutated acknowledge lasts only until the engine half first sees the
+  diagnostic request low after its reset, so the TCK half never copies on it,
+  and its one effect is a link echo that falls one `clk_i` cycle later after a
+  reset. That can put off BUSY's fall, the first status snapshot and a pending
+  diagnostic request by about one TCK cycle, which the interface does not
+  bound after a reset.
 - Two cover points stand in for their outcomes at the ports only: a START
   within two cycles of the fall of the quiesce acknowledge, and three
   correctable ECC events on history macros in one cycle.
@@ -414,14 +416,11 @@ Logic BIST:
 
 Test-access and repair-data hub:
 
-- The hub has 27 mutation rows, because the lines of three rows changed
-  before the first CI run and the rows left the table. Three of the 27 survive: the pending command cleared
-  only when two done events meet, the collector's store word loaded in every
-  waiting cycle, and a load counted active only while READY is clear. Each is
-  equal in behaviour within the hub but not within its unit alone, and the
-  equivalence step, which proves a row on its own unit with free inputs, did
-  not prove them on the small top within 900 s. The rows of the collector and
-  the register file therefore stay out of CI, and the hub is not released.
+- Mutation rows m69, m73 and m77 are proved equal by formal proofs at the
+  small configuration, in the repair-side proof environment, whose store RAM
+  returns any word and whose APB, engine and fuse array requesters keep their
+  protocols. Runs at the default configuration and without the engine
+  request assumption passed once and are not part of CI.
 - The specification does not give the cycle in which a bridge access or a
   fuse request reaches the register file or the store. The cases of review
   rows HR-08, HR-12 and HR-13 therefore move one request across the other a
