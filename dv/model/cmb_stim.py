@@ -39,6 +39,10 @@ CALIBRATION_GAP = 16
 # after a rising clk_i edge
 RACE_PHASE = 500
 
+# resets and launch rules of link_scans
+LINK_RST, LINK_TRST, LINK_POWER_ON = range(3)
+LINK_WATCH, LINK_EARLY, LINK_TAKE, LINK_RETRY = range(4)
+
 # cycles from a request to the grant under the testbench's default scheduler
 QSC_SLACK = 16
 QSC_TIMEOUT_RESET = 1024
@@ -1214,6 +1218,49 @@ class Test:
         self.emit("trstwr", length, din, delay_ps, width_ps)
         self.tap.reset()
         self.tap.acc_err = None
+
+    def link_scans(self, kind, mode, addr=cm.SKIP, data=0, hold=0, pre=1, limit=64):
+        """Status scans across a reset of the kind given (LINK_RST, LINK_TRST or
+        LINK_POWER_ON), which starts at scan pre. LINK_EARLY launches a write of
+        data to addr from the first capture after the reset with TARGET_READY
+        and BUSY set,
+        LINK_TAKE from the first with BUSY clear, LINK_RETRY from every capture
+        until a launch is taken (scan s writes data + s), LINK_WATCH none. The
+        testbench judges each GO from the capture after it and reads the register
+        back, and the model takes the register's old value back with an APB write."""
+        self.tap_setup(True, True, False)
+        places, length = self.tap.layout()
+        din = 1 << places["sib_status"] | 1 << places["sib_access"]
+        din |= (1 << 1 | (addr >> 2 & 0x3FF) << 2 | (data & ones(32)) << 12) << places["access"]
+        if kind == LINK_TRST:
+            self.tap.reset()
+            self.tap.ir = IR_IJTAG
+            self.tap.sibs = [True, True, False]
+        else:
+            self._reset_model()
+        old = self.model.read(addr).value
+        if mode == LINK_RETRY and (data + limit) & ~ones(16):
+            raise ModelError("retry data plus the scan count must fit 16 bits")
+        err = 0
+        if mode == LINK_TAKE:
+            err = self.model.write(addr, data)
+        if mode in (LINK_EARLY, LINK_RETRY):
+            self.tap.acc_err = None
+        elif mode == LINK_TAKE:
+            self.tap.acc_err = bool(err)
+        if mode != LINK_WATCH:
+            self.tap.last_addr = addr >> 2 & 0x3FF
+        self.emit("linkscan", kind, hold, pre, length, din, places["access"], places["status"],
+                  mode, err, addr, old, limit)
+        if kind != LINK_TRST:
+            self.emit("qsctmo", QSC_TIMEOUT_RESET)
+        if mode in (LINK_EARLY, LINK_RETRY):
+            self.write(addr, old)
+
+    def link_count(self, waits=0, launches=0, refused=0):
+        """Check the link waits, the launches from them and the refusals with
+        TARGET_READY at the next capture counted since the last call."""
+        self.emit("linkcount", waits, launches, refused)
 
     def tap_status_watch(self, iterations=2000):
         """Rescan the status segment until RUN_DONE, failing on RUN_DONE with RUN_FAIL

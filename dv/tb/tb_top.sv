@@ -328,6 +328,11 @@ module tb_top;
   longint snap_period;
   int unsigned snap_offset_max;
 
+  // link scans around resets
+  int unsigned link_waits;
+  int unsigned link_launches;
+  int unsigned link_refused_ready;
+
 `ifndef CMB_NETLIST
   always @(posedge clk) begin
     status_held_at[dut.status_word[10:3]] = cycle;
@@ -2127,6 +2132,189 @@ module tb_top;
     @(posedge clk);
   endtask
 
+  // Status and access scans across an rst_ni pulse (kind 0), a trst_ni pulse (1)
+  // or the power-on release of rst_ni (2). Each scan sets its GO bit only after
+  // BUSY, TARGET_READY and ACC_ERR have come out, so that its own Update-DR acts
+  // on what it captured: no GO (mode 0), GO from the first link wait (1), from the
+  // first capture with BUSY clear (2), or from every capture until a launch is
+  // taken (3). Each GO is judged by ACC_ERR at the next capture.
+  task automatic link_scan(int unsigned kind, int unsigned hold, int unsigned pre, int len,
+                           logic [255:0] din, int go_pos, int status_pos, int unsigned mode,
+                           bit expected_err, logic [11:0] addr, logic [31:0] init,
+                           int unsigned limit);
+    logic [255:0] dout;
+    logic [255:0] scan_din;
+    logic [3:0] captured;
+    logic [31:0] data;
+    logic [31:0] last;
+    logic busy, ready, acc_err;
+    bit go, err;
+    bit after = kind == 2;
+    bit risen = 1'b0, link_back = 1'b0, pending = 1'b0, taken = 1'b0;
+    int unsigned low = 0, waits = 0, settled = 0, rise_scan = 0, back_scan = 0;
+    int unsigned launches = 0, refusals = 0, refused_ready = 0, scans = 0;
+    string where;
+    last = init;
+    if (kind == 2 && rst_n !== 1'b0) begin
+      fail("power-on scans after rst_ni was released");
+      return;
+    end
+
+    for (int s = 0; s < int'(limit) && settled < 2; s++) begin
+      if (s == int'(pre)) begin
+        case (kind)
+          0: begin
+            fork
+              reset_pulse(hold);
+            join_none
+            #1;
+          end
+          1: begin
+            u_tap.reset_trst();
+            u_tap.scan_ir(4'b0100, captured);
+            if (captured !== 4'b0101) fail($sformatf("Capture-IR gave %b after TRST", captured));
+            u_tap.scan_dr(3, 256'b011, dout);
+            if (dout[2:0] !== 3'b000) fail($sformatf("SIBs %b after TRST, not closed", dout[2:0]));
+          end
+          default: begin
+            fork
+              begin
+                repeat (hold) @(posedge clk);
+                rst_n <= 1'b1;
+                release_cycle = cycle + 1;
+              end
+            join_none
+            #1;
+          end
+        endcase
+        after = 1'b1;
+      end
+
+      scans++;
+      where = $sformatf("capture %0d", s);
+      go = 1'b0;
+      scan_din = din;
+      if (mode == 3) scan_din[go_pos+12+:32] = din[go_pos+12+:32] + 32'(s);
+      u_tap.enter_dr();
+      for (int i = 0; i < len; i++) begin
+        if (i == status_pos + 3) begin
+          busy = dout[status_pos];
+          ready = dout[status_pos+1];
+          acc_err = dout[status_pos+2];
+          if ($isunknown({busy, ready, acc_err})) begin
+            fail($sformatf("%s: BUSY %b, TARGET_READY %b, ACC_ERR %b", where, busy, ready,
+                           acc_err));
+            busy = 1'b0;
+            ready = 1'b0;
+            acc_err = 1'b0;
+          end
+          if (busy && !ready) fail($sformatf("%s: BUSY set with TARGET_READY clear", where));
+          if (!after && (!ready || busy)) begin
+            fail($sformatf("%s: BUSY %b, TARGET_READY %b before the reset", where, busy, ready));
+          end
+
+          // outcome of the GO of the scan before
+          if (pending) begin
+            if (acc_err) begin
+              refusals++;
+              if (ready) refused_ready++;
+            end else begin
+              taken = 1'b1;
+              last = data;
+            end
+          end
+
+          // link return, seen from captures with no access in flight
+          if (after && !ready) begin
+            if (risen) fail($sformatf("%s: TARGET_READY fell again", where));
+            low++;
+          end else if (after && (risen || low > 0 || kind == 1)) begin
+            if (!risen) rise_scan = s;
+            risen = 1'b1;
+            if (busy && !(pending && !acc_err)) begin
+              if (link_back) fail($sformatf("%s: BUSY set with no access in flight", where));
+              else waits++;
+            end
+            if (!busy && !link_back) back_scan = s;
+            if (!busy) link_back = 1'b1;
+          end
+
+          case (mode)
+            1: go = launches == 0 && risen && busy && !link_back;
+            2: go = launches == 0 && link_back;
+            3: go = after && !taken && (low > 0 || kind == 1);
+            default: go = 1'b0;
+          endcase
+        end
+        u_tap.clock(i == len - 1, i == go_pos ? go : scan_din[i], dout[i]);
+      end
+      u_tap.leave();
+
+      if ({dout[status_pos+2], dout[status_pos]} !== dout[go_pos+:2]) begin
+        fail($sformatf("%s: access segment BUSY %b ACC_ERR %b, status segment %b %b", where,
+                       dout[go_pos], dout[go_pos+1], dout[status_pos], dout[status_pos+2]));
+      end
+      if (pending && !acc_err && dout[go_pos+2+:10] !== addr[11:2]) begin
+        fail($sformatf("%s: last launched address %h after a launch, expected %h", where,
+                       dout[go_pos+2+:10], addr[11:2]));
+      end
+      if (pending && mode == 2 && acc_err !== expected_err) begin
+        fail($sformatf("%s: ACC_ERR %b after the launch from a capture with BUSY clear", where,
+                       acc_err));
+      end
+      if (risen && link_back && !busy && !pending && !go) settled++;
+      pending = go;
+      if (go) begin
+        launches++;
+        data = scan_din[go_pos+12+:32];
+      end
+    end
+
+    $display("link scans %0d, TARGET_READY low %0d, back %0d, BUSY clear %0d, waits %0d", scans,
+             low, rise_scan, back_scan, waits);
+    $display("link GO %0d, refused %0d, refused with TARGET_READY next %0d", launches, refusals,
+             refused_ready);
+    link_waits += waits;
+    link_refused_ready += refused_ready;
+    if (mode == 1) link_launches += launches;
+    if (!risen) fail($sformatf("TARGET_READY not back within %0d scans", limit));
+    else if (kind != 1 && low == 0) fail("no capture with TARGET_READY low");
+    if (mode >= 2 && launches == 0) fail("no GO shifted in");
+    if (mode == 2 && !taken) fail("the GO from a capture with BUSY clear was refused");
+    if (settled < 2) fail($sformatf("BUSY not settled within %0d scans", limit));
+    while (rst_n !== 1'b1) @(posedge clk);
+
+    // the register holds the data of the last launch
+    repeat (2) @(posedge clk);
+    apb_read(addr, data, err);
+    if (err || data !== last) begin
+      fail($sformatf("read of %h after the link scans: %h, pslverr %0d, expected %h", addr, data,
+                     err, last));
+    end
+  endtask
+
+  // link waits, launches from them and refusals seen since the last count
+  task automatic link_count(int unsigned min_waits, int unsigned min_launches,
+                            int unsigned min_refused);
+    $display("link count: waits %0d, GO from them %0d, refused with TARGET_READY next %0d",
+             link_waits, link_launches, link_refused_ready);
+    if (link_launches < min_launches) begin
+      fail($sformatf("%0d GO from a capture with TARGET_READY back and BUSY set, expected %0d",
+                     link_launches, min_launches));
+    end
+    if (link_waits < min_waits) begin
+      fail($sformatf("%0d captures with TARGET_READY back and BUSY set, expected at least %0d",
+                     link_waits, min_waits));
+    end
+    if (link_refused_ready < min_refused) begin
+      fail($sformatf("%0d GO refused with TARGET_READY set at the next capture, expected %0d",
+                     link_refused_ready, min_refused));
+    end
+    link_waits = 0;
+    link_launches = 0;
+    link_refused_ready = 0;
+  endtask
+
   // requests seen by the job scheduler since its log was cleared
   task automatic qsc_wait(int unsigned count, longint limit);
     longint start;
@@ -2712,6 +2900,13 @@ module tb_top;
         if (read_args(5)) begin
           start_at_release(int'(arg[0]), int'(arg[1]), arg[2], arg[3][11:0], arg[4][31:0]);
         end
+        "linkscan":
+        if (read_args(12)) begin
+          link_scan(int'(arg[0]), int'(arg[1]), int'(arg[2]), int'(arg[3]), arg[4], int'(arg[5]),
+                    int'(arg[6]), int'(arg[7]), arg[8][0], arg[9][11:0], arg[10][31:0],
+                    int'(arg[11]));
+        end
+        "linkcount": if (read_args(3)) link_count(int'(arg[0]), int'(arg[1]), int'(arg[2]));
         "waves": check_waves();
         "trpat": if (read_args(2)) dispatch(OP_PATTERN, int'(arg[0]));
         "efill":
@@ -2913,6 +3108,9 @@ module tb_top;
     timed_write_busy = 1'b0;
     snap_scan_on = 1'b0;
     snap_scan_busy = 1'b0;
+    link_waits = 0;
+    link_launches = 0;
+    link_refused_ready = 0;
     snap_loads = 0;
     snap_load_at = 0;
     snap_load_resets = 0;
