@@ -1005,7 +1005,10 @@ testbench or a list of top-level cases. A failing test, an RTL assertion or
 the testbench's cycle watchdog kills a row. A build error or a wall-clock
 time-out is no kill and fails the run. A row whose line moved is followed to
 its new line. ``make mutants`` runs every row of the table, and CI runs it
-in the ``mutants`` step.
+in the ``mutants`` step. No row has been drawn again and no row's old or new
+text has been changed since it was committed. The only edits to rows are
+line numbers that followed moved lines and the test column of rows m78, m80,
+m82, m97 and m98 of the hub, which now names the cases that kill them.
 
 A survivor is settled in one of three ways. The equivalence checker proves
 it equal on its own unit from reset, with the unit's inputs free. A formal
