@@ -281,7 +281,7 @@ RTL.
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
 | mutation rows of the memory BIST | each killed or proved equivalent, at most two waived | 38 rows (four of them restored on the lines that now do the jobs of rows whose lines changed): 35 killed, 2 proved equivalent (one on its unit, one by a formal proof in the bridge harness), 1 waived (see known issues) | `make mutants` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 27 min 39 s, all steps passing (test 1,136 s, coverage 1,233 s, formal 1,658 s, mutants 290 s, side by side; 566 passed, 0 failed) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 36 min 38 s, all steps passing, on a machine shared with other work (test 1,583 s, coverage 2,031 s, formal 2,198 s, mutants 445 s for the whole table of 98 rows, side by side; 590 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
 
@@ -321,7 +321,7 @@ RTL.
 | `port_tms_o` and `port_trst_no` from the hub's own TCK registers, slow corner | 5 ns after the falling edge (25% of the period) | +4,632.8 ps | `make pnr` |
 | routed netlist equal to its RTL | proved | proved in 8 s | `make pnr` |
 | synthesized netlist: equivalence, power-on load, a JTAG case, reset from X | proved, passes, every control output known | proved in 5 s; `hub_load_full_array` (ready after 1,224 cycles) and `hub_jtag_link_subsets` pass; every output known after `rst_ni` and `trst_ni` in `hub_reset_rst_mid_traffic` and `hub_reset_trst_mid_traffic` | `make netlist` |
-| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,080 of 1,086), 98.6% of branches (433 of 439) | `make coverage` |
+| line and branch coverage of the hub RTL by its top-level and JTAG tests | 90% each | 99.4% of lines (1,080 of 1,086), 99.1% of branches (435 of 439) | `make coverage` |
 | test plan cover points | all | 41 of 41 | `make coverage` |
 | proofs at the small configuration | each property proved or bounded with its depth | 7 properties: links change only in Run-Test/Idle or on a reset or loss, linked TAPs follow the host, PROGRAM's writes, fuse answers and the engine bus proved unbounded; the marker after both read-backs bounded at 116 steps (on an earlier commit, left out of CI, see known issues); no collector write to a HELD word bounded at 100 steps; four cover tasks reached | `make formal` |
 | mutation rows of the hub | 30 rows, each killed or proved equivalent, at most two waived | 30 rows (three of them restored on the lines that now do the jobs of rows whose lines changed): 27 killed, 3 proved equivalent by formal proofs in the hub, none waived | `make mutants` |
@@ -339,10 +339,10 @@ skipped, limited or over their aim:
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
 - The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run. The last run took 28 minutes with the formal lane at 1,658 s,
-  within the aim of half an hour, but earlier runs on a busier machine took
-  31 and 42 minutes, with the formal lane at up to 2,547 s, so a run can
-  exceed the aim.
+  a CI run. Runs on a machine with little other work took 24 to 28 minutes,
+  within the aim of half an hour, but runs on a busier machine took 31 to 42
+  minutes, with the formal lane at up to 2,547 s, so a run can exceed the
+  aim. The last such run took 36 minutes 38 seconds.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margins before layout (`make synth` in the measured
