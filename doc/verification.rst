@@ -1139,7 +1139,7 @@ quarter.
    ==== ================= ===================
    1    lint, elab, test  4 (lint and elab 1)
    2    coverage          4
-   3    formal            1
+   3    formal            3
    4    mutants           1
    ==== ================= ===================
 
@@ -1190,8 +1190,14 @@ plan and in the README.
 
 The top-level suites and the unit builds under Verilator make ``test`` and
 ``coverage`` the longest lanes, so they get most of the cores. The job counts
-add up to a little more than the cores, so that a core freed by a lane that
-ends early is used. ``formal`` and ``mutants`` took about 12 and 8 minutes on
+add up to more than the cores (12 on 8), so that a core freed by a lane that
+ends early is used. The formal lane had two jobs until the whole mutation
+table and a long TAP case joined CI. Two clean-clone runs then took 36 minutes
+38 seconds and 36 minutes 56 seconds, with ``formal`` at 2,198 s and 2,217 s
+as the longest lane, so it now has three. The top-level runners start the
+cases marked ``LONG`` first, because ``tap_link_return``, the longest case
+under Verilator at 486 s, had started late and ended the ``coverage`` lane.
+``formal`` and ``mutants`` took about 12 and 8 minutes on
 one job here, and the whole table of all three blocks later took 313 s on one
 job with a load average of 4 to 5 from other work. The equivalence proof of a surviving mutant has a wall budget of
 15 minutes, because the other lanes share the cores while it runs. With the

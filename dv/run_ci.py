@@ -19,7 +19,7 @@ STEPS = {
     "test": (["TEST_SKIP=top_verilator"], 0.5),
     "coverage": ([], 0.5),
     # the hub's marker proof did not reach its bound within the task limit on the final RTL
-    "formal": (["FORMAL_SKIP=hub/hub:marker"], 0.25),
+    "formal": (["FORMAL_SKIP=hub/hub:marker"], 0.375),
     "mutants": ([], 0.125),
 }
 

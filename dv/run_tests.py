@@ -136,6 +136,9 @@ def main():
         except Exception as error:  # a broken case fails, never passes
             results.append((name, f"FAIL: stimulus not generated: {error}", 0.0))
 
+    # the longest cases start first, so that none of them is left alone at the end
+    tests.sort(key=lambda test: not test.options["long"])
+
     binaries = {}
     if args.sim == "verilator" and tests:
         for small in sorted({t.options["small"] for t in tests}):

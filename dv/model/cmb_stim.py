@@ -1288,6 +1288,7 @@ def generate(path, out_dir):
     test = Test(name, cfg)
     test.options["random_init"] = getattr(module, "RANDOM_INIT", False)
     test.options["seed"] = getattr(module, "SEED", 1)
+    test.options["long"] = getattr(module, "LONG", False)
     module.build(test)
     with open(os.path.join(out_dir, name + ".stim"), "w") as handle:
         handle.write(test.text())

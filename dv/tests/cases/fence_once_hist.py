@@ -1,6 +1,8 @@
 import cmb_model as cm
 from cmb_stim import QSC_TIMEOUT_RESET
 
+LONG = True
+
 SEED = 31
 OFFSETS = range(-6, 9)
 

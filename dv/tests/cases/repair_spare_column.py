@@ -1,6 +1,8 @@
 import cmb_model as cm
 from cmb_model import Repair
 
+LONG = True
+
 
 def build(t):
     hist, hash_, huff, many = 4, 17, 23, 12

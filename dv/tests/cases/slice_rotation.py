@@ -1,5 +1,7 @@
 import cmb_model as cm
 
+LONG = True
+
 PERIOD = 30000
 
 

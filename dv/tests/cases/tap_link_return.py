@@ -1,6 +1,8 @@
 import cmb_model as cm
 import cmb_stim as cs
 
+LONG = True
+
 CLK_PS = 2084
 
 # TCK half period in ps, phase of a rising TCK edge after a rising clk_i edge, and
