@@ -281,7 +281,7 @@ RTL.
 | line and branch coverage of the RTL by the top-level tests | 90% each | 98.3% of lines (2,773 of 2,820), 97.0% of branches (962 of 992) | `make coverage` |
 | test plan cover points | all | 140 of 140 | `make coverage` |
 | mutation rows of the memory BIST | each killed or proved equivalent, at most two waived | 38 rows (four of them restored on the lines that now do the jobs of rows whose lines changed): 35 killed, 2 proved equivalent (one on its unit, one by a formal proof in the bridge harness), 1 waived (see known issues) | `make mutants` |
-| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 36 min 38 s, all steps passing, on a machine shared with other work (test 1,583 s, coverage 2,031 s, formal 2,198 s, mutants 445 s for the whole table of 98 rows, side by side; 590 passed, 0 failed) | `.ci/run` |
+| CI run on 8 cores (`.ci/run`), all three blocks, clean clone with an empty HOME | aim of half an hour | 27 min 58 s, all steps passing (test 1,500 s, coverage 1,678 s, formal 1,485 s on three jobs, mutants 414 s for the whole table of 98 rows, side by side; 590 passed, 0 failed) | `.ci/run` |
 
 ### Logic BIST
 
@@ -333,16 +333,17 @@ cover point of the three blocks is accepted as missed
 (`dv/tests/known_cover_misses.txt` has no entry). The checks below are
 skipped, limited or over their aim:
 
-- The bridge liveness proof runs in CI but took 790 s in the last run (up to
-  1,249 s in earlier ones), over the five minutes aimed at for one proof.
+- The bridge liveness proof runs in CI but took 968 s in the last run (790 s
+  to 1,249 s in earlier ones), over the five minutes aimed at for one proof.
   Narrower counters and a shorter bound on the target did not make it
   faster. Turning off the prover's restart schedule took it from 1,545 s to
   469 s when run alone on a loaded machine.
-- The formal lane, which runs its proofs on two cores, is the longest lane of
-  a CI run. Runs on a machine with little other work took 24 to 28 minutes,
-  within the aim of half an hour, but runs on a busier machine took 31 to 42
-  minutes, with the formal lane at up to 2,547 s, so a run can exceed the
-  aim. The last such run took 36 minutes 38 seconds.
+- A CI run is close to its aim of half an hour. With the whole mutation
+  table and a long TAP case in CI, two runs took 37 minutes, with the formal
+  lane on two jobs the longest at up to 2,217 s. With three formal jobs and
+  the longest cases started first the last run took 28 minutes, with the
+  coverage lane the longest at 1,678 s. Earlier runs on a busier machine
+  took up to 42 minutes, so a run can exceed the aim.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margins before layout (`make synth` in the measured
