@@ -1003,7 +1003,9 @@ repair manager and the scheduler after they were rewritten). ``run.py``
 applies each row to a copy of the sources and runs the row's test, a unit
 testbench or a list of top-level cases. A failing test, an RTL assertion or
 the testbench's cycle watchdog kills a row. A build error or a wall-clock
-time-out is no kill and fails the run. A row whose line moved is followed to
+time-out is no kill and fails the run. The logs of a killed row are cut to
+their first megabyte, because a few faults flood theirs to more than a
+gigabyte. A row whose line moved is followed to
 its new line. ``make mutants`` runs every row of the table, and CI runs it
 in the ``mutants`` step. No row has been drawn again and no row's old or new
 text has been changed since it was committed. The only edits to rows are

@@ -271,6 +271,19 @@ def prepare(args, name, row=None):
     return folder
 
 
+def trim_logs(folder, limit=1 << 20):
+    """Cut the logs of a killed row to their first megabyte, because a fault that floods
+    its log with messages can fill gigabytes."""
+    for base, _, names in os.walk(folder):
+        for name in names:
+            path = os.path.join(base, name)
+            if name.endswith(".log") and os.path.getsize(path) > limit:
+                with open(path, "r+b") as handle:
+                    handle.truncate(limit)
+                    handle.seek(0, os.SEEK_END)
+                    handle.write(b"\n[log cut at 1 MB by the mutation runner]\n")
+
+
 def base_folder(test):
     """Folder name of an unmutated run, short even for a long list of cases."""
     slug = re.sub(r"\W+", "_", test)
@@ -599,6 +612,8 @@ def main():
         folder = prepare(local, row["id"], row)
         result, took, detail = simulate(local, folder, row["test"])
         result = {"fail": "killed", "pass": "survived"}.get(result, result)
+        if result == "killed":
+            trim_logs(folder)
         route = ""
         if row["id"] in proofs:
             proof, _, refusal = proofs[row["id"]]
