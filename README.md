@@ -341,9 +341,11 @@ skipped, limited or over their aim:
 - A CI run is close to its aim of half an hour. With the whole mutation
   table and a long TAP case in CI, two runs took 37 minutes, with the formal
   lane on two jobs the longest at up to 2,217 s. With three formal jobs and
-  the longest cases started first the last run took 28 minutes, with the
-  coverage lane the longest at 1,678 s. Earlier runs on a busier machine
-  took up to 42 minutes, so a run can exceed the aim.
+  the longest cases started first a run took 28 minutes, with the coverage
+  lane the longest at 1,678 s, and the next run, on the same steps, 35
+  minutes, with every lane slower (coverage 2,105 s, formal 2,003 s). Earlier
+  runs on a busier machine took up to 42 minutes, so a run can exceed the
+  aim.
 - The bridge proofs assume resets at least three clock edges long and eight
   quiet edges between them.
 - The memory BIST's margins before layout (`make synth` in the measured
